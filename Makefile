@@ -1,0 +1,39 @@
+# Meadowlark-RMA build and test entry points
+
+MR_ROOT := $(abspath .)
+export MR_ROOT
+BUILD ?= $(MR_ROOT)/build
+JOBS ?= $(shell nproc)
+
+SMALL_F := rtl/mr_small.f
+SMALL_TOP := mr_engine_small
+
+include tools/tools.mk
+
+.PHONY: all lint test elab clean
+
+all: lint test elab
+
+# Lint: Verilator -Wall and slang on each shipped build
+lint:
+	@echo "lint: verilator -Wall on $(SMALL_TOP)"
+	verilator --lint-only -Wall rtl/mr_lint.vlt -f $(SMALL_F) --top-module $(SMALL_TOP)
+	@echo "lint: slang on $(SMALL_TOP)"
+	slang --top $(SMALL_TOP) -f $(SMALL_F) --error-limit 50
+	@echo "lint: passed"
+
+# Self-checking unit and top-level tests listed in dv/tests.list
+test:
+	@mkdir -p $(BUILD)/test
+	SIM_RUN='$(SIM_RUN)' SIM_RANDINIT='$(SIM_RANDINIT)' BUILD_DIR=$(BUILD)/test \
+	  JOBS=$(JOBS) bash dv/run_tests.sh dv/tests.list
+
+# Elaboration: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_CHECK) --top $(SMALL_TOP) -f $(SMALL_F) > $(BUILD)/elab/$(SMALL_TOP).log 2>&1 || \
+	  { tail -40 $(BUILD)/elab/$(SMALL_TOP).log; exit 1; }
+	@echo "elab: $(SMALL_TOP) passed"
+
+clean:
+	rm -rf $(BUILD)

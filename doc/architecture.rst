@@ -1,0 +1,313 @@
+Meadowlark-RMA microarchitecture
+================================
+
+The engine runs on one clock with one synchronous reset. Only slot numbers
+move between the ring front end, the issue window, the packer and the commit
+unit. A WQE is held once, in an on-chip image of the submission ring indexed
+by slot, with one copy per lane.
+
+Block diagram
+-------------
+
+.. code-block:: text
+
+                 AXI4-Lite
+                     |
+                 +---v----+   cfg, peer table, counters
+                 | regs   |-----------------------------------------+
+                 +---+----+                                         |
+                     | SQ tail                                      |
+   +---------+   +---v------+   +--------+   +--------------+       |
+   | memory  |<--| sq_fetch |-->| decode |-->| issue_window |       |
+   | port    |   +---+------+   +--------+   +--+-------+---+       |
+   | (axi)   |       | image writes              | append| trk      |
+   |         |   +---v------+                +---v----+  |          |
+   |         |   | wqe_store|<---------------| packer |  |          |
+   |         |<--+----------+  payload reads | queues |  |          |
+   |         |<------------------------------| sched  |  |          |
+   |         |                               | form   |  |          |
+   |         |                  frame descr. +-+----+-+  |          |
+   |         |          +-------------+        |    |    |          |
+   |         |          | reliability |<-------+    |REQ v          |
+   |         |          +--+-------+--+ walks       |  +--------+   |
+   |         |   done      |       ^                |  | commit |---+
+   |         |   +---------+       | ACK fields     |  +---+----+
+   |         |   |  (to commit)    |                v      | CQEs
+   |         |   |          +------+-----+      +--------+ |
+   |  RX  ---+---+--------->| rx_parser  |      | tx_arb |-+--> TX
+   |         |              +--+------+--+      +--------+
+   |         |   PUT writes    |      | RESP     ^   ^ RESP
+   |         |<----------------+      v          |   |
+   |         |            +---------+ +---------+|  ++----------+
+   |         |            |responder| |resp_land||  |resp_build |
+   |         |<-----------+---------+ +---------+|  +-----------+
+   +---------+   GET data, CQEs        ACK requests
+
+Lanes
+-----
+
+Each port has a lane (``mr_lane``): its WQE image copy, packer and TX
+scheduler, reliability engine, RX parser, receive window, responder, RESP
+builder, RESP landing, TX arbiter and memory port. The register file, the
+fetcher, the decoder, the issue window and the commit unit are shared. In
+the large build, all traffic between this node and peer p uses lane
+``(p ^ node_id) & 1``, in both directions. This release builds one lane.
+
+Units and their contracts
+-------------------------
+
+Every valid/ready pair follows the AXI rule: a transfer happens in a cycle
+where both are high, and once valid is high the payload and valid hold until
+the transfer. Ports without a ready signal are pulses that the receiver must
+take in the cycle they are high.
+
+Register file (``mr_regs``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Decodes the AXI4-Lite port, holds the configuration, the peer table, the key
+table and the counters. ``sq_ring_reset`` and ``cq_ring_reset`` pulse for one
+cycle on a write of SQ_SIZE and CQ_SIZE. ``cnt_inc`` has one bit per counter
+and each bit adds one in that cycle. ``irq_event`` from commit sets
+IRQ_STATUS[0].
+
+Peer state changes are reported as one-cycle pulses: ``peer_open_*`` when a
+peer enters UP (units clear their per-peer state for it: PSNs, windows,
+credits), and ``peer_down_*`` when a peer enters DOWN from UP (the packer
+flushes its queue, reliability completes its open frames). Two changes never
+pulse in the same cycle. ``hw_down_*`` requests DOWN from the hardware.
+``peer_busy`` is the OR of every lane's per-peer activity. A request to
+leave DOWN waits until the peer's bit is low. ``peer_addr_index`` selects
+the peer whose MAC and IP appear on ``peer_addr_mac`` and ``peer_addr_ip``
+in the next cycle.
+
+Fetcher (``mr_sq_fetch``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Keeps a fetch count between SQ_HEAD and SQ_TAIL and reads whole beats with
+read ID 0 (so they return in order), in bursts that stop at a 4 KB boundary
+and at the ring's end. It writes every returned beat to the WQE images:
+``img_wr_slot`` is the slot of the first block in the beat and
+``img_wr_block_en`` marks the blocks that belong to the ring window (below
+the tail). It walks the BLOCKS fields to find header blocks, taking an
+invalid BLOCKS (0 or above 4) as 1, and hands a header to the decoder on
+``m_wqe_*`` only after every block of that WQE is in the image. One header a
+cycle. It never fetches a block beyond SQ_HEAD + size, and it restarts from
+SQ_HEAD when ``sq_ring_reset`` pulses.
+
+WQE image (``mr_wqe_store``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four banks by slot modulo 4 (eight in the large build), each 1R1W, so a beat
+of consecutive blocks writes disjoint banks and a WQE of four blocks reads in
+one access. Read port 0 returns the four blocks from the slot, block k of the
+WQE in ``rd0_rdata[k*256 +: 256]``, with slots taken modulo the ring size.
+Port 1 returns the header block only. Each port accepts one read a cycle when
+ready, and ``rdN_rvalid`` rises exactly two cycles after the accepted
+request, in request order. Port 1 has priority when both want the same bank.
+
+Decoder (``mr_wqe_decode``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Applies the validation of doc/interface.rst in a short pipeline, one WQE a
+cycle. ``m_dec_blocks`` is the number of blocks the WQE occupies, as the
+fetcher took it. ``m_dec_status`` is OK or the first failing check.
+``cnt_wqe_error`` pulses once per failing WQE.
+
+Issue window (``mr_issue_window``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Takes decoded WQEs in ring order. Every accepted WQE is reported once on
+``trk_*`` to commit. A NOP or failed WQE has ``trk_done`` set with its
+status and is not dispatched. Every other WQE is appended to the lane queues
+on ``m_app_*`` in ring order.
+
+Fence epochs are tagged modulo 4. A WQE with FENCE set starts epoch e + 1,
+where e is the epoch of the WQE before it. ``epoch_cur`` is the released
+epoch: frames of that epoch may be sent. Dispatch runs one epoch ahead: WQEs
+of ``epoch_cur + 1`` are appended, and a WQE of ``epoch_cur + 2`` stalls the
+decoder. ``fence_waiting`` is high while a WQE of ``epoch_cur + 1`` has been
+accepted. ``form_next_ok`` is high when every dispatched request of
+``epoch_cur`` has been formed into a frame, so formation may take records of
+the next epoch. The window counts, per epoch, requests dispatched and not
+formed (decremented by ``formed_*``) and requests dispatched and not retired
+(decremented by ``retired_*``). ``epoch_cur`` advances when the next epoch
+has started and the current epoch has nothing unretired. Counters never
+underflow.
+
+Atomics take a 16-bit sequence number in ring order (``m_app_aseq``). An
+atomic waits while 32 atomics are dispatched and not committed;
+``atomic_commit`` pulses once for each atomic CQE written.
+
+Packer (``mr_packer``)
+~~~~~~~~~~~~~~~~~~~~~~
+
+Contains the per-peer queues, the scheduler, formation, payload fetch and
+the REQ frame stream.
+
+* Queues are linked lists of slots in a next-slot RAM with two copies: one
+  for formation, one for walks by reliability. Both are written from an
+  append FIFO, one append a cycle. Each slot's opcode, length, epoch and
+  atomic sequence are kept beside the next pointer.
+* The scheduler finds eligible peers: queue non-empty, peer UP,
+  ``rel_window_open`` set, and a full frame queued, the hold timer expired
+  or ``fence_waiting`` high. DRR with quantum ``cfg_drr_quantum`` picks one.
+* Formation pops the chosen peer's queue one slot a cycle, reads the WQE
+  image, and stops before a record that would exceed 64 records, the MTU
+  budget of REQ data or of response data, the peer's response credit, or
+  that belongs to another epoch. Records of ``epoch_cur + 1`` are taken only
+  while ``form_next_ok`` is high. Each frame is reported on ``formed_*``
+  (its epoch and record count) and pushed to reliability on ``m_frm_*``. The
+  frame's PSN is ``m_frm_psn`` in the cycle of the push.
+* PUT payload is read with IDs from a pool of ``RD_TAGS`` tags and realigned
+  into the payload buffer, which holds each frame body as it will be sent:
+  record headers and padded data. Inline data comes from the WQE image.
+* A frame is offered to the TX arbiter on ``m_frame_*`` when all its data is
+  present and its epoch equals ``epoch_cur``. Frames are offered in
+  formation order. ``m_frame_bytes`` is the body length (records only).
+  The body follows on ``m_body_*``, from body byte 0 in bits 7:0 of the
+  first beat, ``m_body_last`` on its last beat.
+* Response credit: a per-peer count of GET and atomic records formed and not
+  retired, at most ``RESP_CREDIT``. ``credit_ret_*`` returns records when
+  their frame retires.
+* On ``peer_down_*`` the peer's queued slots are formed into flush frames
+  (``m_frm_flush`` set) that carry no data, take no PSN and are never sent.
+  Reliability completes their slots with PEER_DOWN. Unsent frames of the
+  peer are dropped from the payload buffer, and their descriptors are
+  completed by reliability.
+* The walk port returns ``s_walk_count`` slots from ``s_walk_slot`` along
+  the queue's links, one a cycle, the last with ``m_walk_last``.
+* ``peer_tx_busy`` marks peers with a queued slot, an unsent frame or an
+  outstanding payload read.
+
+Reliability (``mr_reliability``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Holds per peer the next PSN, the base PSN (oldest unretired) and a ring of
+256 frame descriptors indexed by PSN mod 256: state (free, open, answered,
+retired), head slot, record count, response records, response flag, epoch.
+``rel_window_open[p]`` is high when next PSN − base PSN is below 255.
+
+* ``s_frm_*``: a formed frame takes ``next_psn[peer]`` (shown on
+  ``s_frm_psn``) and is stored open. A flush frame takes no PSN and is
+  retired at once with PEER_DOWN.
+* ``s_ack_*``: the ACK PSN and SACK bitmap of every accepted frame. An ACK
+  PSN outside [base, next] is counted (``cnt_bad_ack``) and ignored. Open
+  PUT-only frames below the ACK PSN or with a SACK bit retire. Only a move
+  out of open acts.
+* ``s_rchk_*``: a RESP for an open frame with response records moves it to
+  answered and ``rchk_ok`` is 1; otherwise ``rchk_ok`` is 0 and
+  ``cnt_dup_resp`` or ``cnt_stray_resp`` pulses. ``rchk_rvalid`` rises with
+  the result, in request order.
+* ``land_done_*``: the RESP of an answered frame has landed; it retires.
+* Retiring a frame walks its slots through the packer's walk port and sends
+  each on ``m_done_*`` with OK (or PEER_DOWN), then reports the frame's
+  epoch and count on ``retired_*`` and its response records on
+  ``credit_ret_*``. The base PSN advances over retired descriptors.
+* On ``peer_down_*`` every open frame of the peer retires with PEER_DOWN.
+  Answered frames finish normally. ``peer_open_*`` clears the peer's PSNs
+  and ring.
+* ``peer_answered_busy`` marks peers with an answered frame.
+
+RX parser (``mr_rx_parser``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Writes each frame into a buffer of ``RX_BUF_BYTES`` while checking it, and
+at the last beat commits or discards it as doc/interface.rst describes, with
+one ``cnt_inc`` bit per reason. For a committed frame it then:
+
+* sends the ACK fields to reliability on ``m_ack_*`` (every frame type),
+* for a REQ, asks the receive window on ``m_cls_*`` and keeps the frame if
+  the result is accept (``m_req_dup`` = 0) or duplicate (``m_req_dup`` = 1),
+* for a RESP, asks reliability on ``m_rchk_*`` and keeps the frame if
+  ``rchk_ok``,
+* drops ACK frames after their fields are sent.
+
+Kept frames leave in arrival order: REQ frames on ``m_req_*`` to the
+responder, RESP frames on ``m_resp_*`` to the landing unit. The descriptor
+handshake comes first, then the body from body byte 0 (frame offset 64) in
+bits 7:0, ``*_body_last`` on the last beat. ``throttle`` is high while the
+buffer holds more than ``cfg_rx_throttle`` bytes.
+
+Receive window (``mr_rx_window``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Per source: ACK PSN, received and completed bitmaps of 256 frames, and a
+count of accepted, uncompleted frames. ``s_cls_*`` classifies as
+doc/interface.rst states (0 accept, 1 executing, 2 duplicate, 3 out of
+window) and sets the received bit on accept; ``cls_rvalid`` rises with the
+result, in request order. ``cmp_*`` marks a frame completed and advances the
+ACK PSN over the completed run, clearing the bits it passes. ``ack_rd_peer``
+selects the source whose ACK PSN and SACK bitmap (completed bits of ACK PSN
++ 1 to + 64) appear on ``ack_rd_*`` in the next cycle. ``src_busy`` marks
+sources with an accepted, uncompleted frame.
+
+Responder (``mr_responder``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Takes REQ frames from the parser and walks their records. PUT data is
+written to RADDR with realignment and WSTRB, split at 4 KB boundaries (write
+client 0). Each GET record becomes a response descriptor on ``m_desc_*``
+(``m_desc_dup`` for a duplicate frame). A frame completes when every write
+has its B response, in acceptance order. Completion pulses ``cmp_*`` to the
+receive window, then either ``ack_req_*`` (PUT-only frame) or a job on
+``m_job_*`` naming the frame's source, PSN and response record count. A
+duplicate frame writes nothing and completes at once in order.
+
+RESP builder (``mr_resp_build``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stores descriptors, partitioned by source for originals (``RESP_CREDIT``
+each) and in a small shared pool for duplicates. A descriptor of a duplicate
+that finds the pool full is not stored, and the job of that frame then has
+fewer records; the builder drops such a job and counts it. For each job, in
+order, it reads the GET data (read client 2), builds the records and offers
+a RESP frame on ``m_frame_*`` once all its data is present. Descriptors are
+freed when the frame has been sent.
+
+RESP landing (``mr_resp_land``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Takes RESP frames from the parser, reads the WQE header of each record's
+slot (image port 1) for LADDR, and writes the GET data there with
+realignment (write client 1). When every write of the frame has its B
+response it pulses ``land_done_*``. Atomic results go to commit on
+``result_*`` (later release).
+
+TX arbiter (``mr_tx_arb``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Chooses between whole frames: ACK, then RESP, then REQ. ACK requests set a
+pending bit per peer. Any frame sent to a peer clears that peer's pending
+bit, because every frame carries the ACK fields. For the chosen frame it
+reads the peer's MAC and IP and the receive window's ACK state, builds the
+64-byte header with its IPv4 checksum, and streams header and body with no
+gap. In the 512-bit build the header is exactly the first beat.
+
+Memory port (``mr_axi_port``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Read clients 0 to 3 (fetch, payload, RESP data, atomics) and write clients
+0 to 3 (PUT, landing, CQE, atomics). A client's 8-bit ID goes out as
+``{client, id}`` in the 10-bit AXI ID, and R and B return to the client
+named by the top bits. Read data is passed with ``s_rd_rvalid[client]``;
+``s_rd_rdata``, ``s_rd_rid``, ``s_rd_rlast`` and ``s_rd_rresp`` are shared.
+Write bursts are granted whole on AW, and W beats follow AW order, so a
+client presents W beats in the order of its AWs.
+
+Commit (``mr_commit``)
+~~~~~~~~~~~~~~~~~~~~~~
+
+Keeps a done flag, status and opcode per slot. ``trk_*`` registers each WQE
+(and marks it done at once when ``trk_done``), ``s_done_*`` marks slots
+done. It retires done slots in ring order, writes their CQEs through write
+client 2 (several CQEs in one beat where they are ready together), moves
+SQ_HEAD by each WQE's block count and CQ_TAIL by one per CQE after the CQE's
+B response, pulses ``atomic_commit`` for atomics and ``irq_event`` per the
+moderation rule. A full completion ring stalls it.
+
+RAMs
+----
+
+Every array sits behind ``mr_ram_1r1w`` or ``mr_ram_1r1w_be`` (registered
+read, one cycle) or ``mr_fifo``. In synthesis, arrays over 4,096 bits map to
+the ASAP7 fakeram macros through the wrapper.

@@ -1,0 +1,611 @@
+Meadowlark-RMA interface specification
+======================================
+
+Meadowlark-RMA takes work queue entries (WQEs) from one submission ring in
+host memory and carries them as PUT, GET, fetch-and-add (FADD) and
+compare-and-swap (CAS) requests to peer engines over Ethernet II, IPv4 and
+UDP. The peer executes the requests against its own memory and answers with
+acknowledgments and responses. Requests between two fences may execute in any
+order, and completions are always written to the completion ring in
+submission order, one completion queue entry (CQE) per WQE.
+
+This document specifies what is seen at the ports and registers. It is the
+reference for the testbench and the transaction-level model. Where two
+requests can meet on one address or resource, the outcome is given, or the
+document states that the order is free.
+
+Builds
+------
+
+The block is one parameterized engine with two build tops.
+
+================================  ===================  ====================
+Parameter                         Small build          Large build
+================================  ===================  ====================
+Top module                        ``mr_engine_small``  ``mr_engine_large``
+Ports (MAC stream pairs, AXI4     1                    2
+masters)
+Stream and memory data width      512 bits             1,024 bits
+Destinations (peers)              32                   128
+Ring slots, requests in flight    1,024                4,096
+Outstanding payload reads a port  64                   256
+Response credit (records a peer)  32                   16
+================================  ===================  ====================
+
+Only the small build is available in this release. The large build's second
+lane is described here so that its register and frame formats are fixed, but
+``mr_engine_large`` is not delivered yet.
+
+Clock and reset
+---------------
+
+Every port is synchronous to ``clk`` (575 MHz target). ``rst`` is a
+synchronous, active-high reset of the whole engine. There is one clock domain,
+so a reset always resets the whole block.
+
+While ``rst`` is asserted and in the first cycle after it is released:
+
+* ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+  ``s_axil_bvalid`` and ``s_axil_rvalid`` are low.
+* ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_arvalid`` are low, and
+  ``m_axi_bready`` and ``m_axi_rready`` are low.
+* ``m_axis_tx_tvalid`` and ``s_axis_rx_tready`` are low.
+* ``irq`` is low.
+
+From the second cycle after reset ends, the AXI4-Lite port accepts accesses.
+An access presented in the first cycle after reset is held by the master (as
+AXI requires) and completes normally. A frame that arrives on
+``s_axis_rx`` while ``tready`` is low waits at the MAC.
+
+Reset returns every register to its reset value, every peer to DISABLED and
+all rings, counters and in-flight state to empty. Requests in flight are
+lost, and no CQE is written for them. Outstanding AXI4 transactions are
+abandoned, so the memory model must also be reset with the engine. A frame
+that was being sent when reset was asserted ends without ``tlast``, and the
+MAC must discard it. Peers of a reset engine see their frames dropped (the
+engine's peers are DISABLED) until software brings both ends UP again with a
+new session epoch.
+
+Ports
+-----
+
+Port-indexed buses are flattened, with port ``k`` in bits ``[k*W +: W]``.
+``P`` is the number of ports and ``D`` the data width.
+
+===========================  ====  =========  ==================================
+Signal                       Dir   Width      Description
+===========================  ====  =========  ==================================
+``clk``                      in    1          clock
+``rst``                      in    1          synchronous reset, active high
+``s_axil_aw*``, ``w*``,      —     —          AXI4-Lite slave, 16-bit address,
+``b*``, ``ar*``, ``r*``                       32-bit data
+``m_axi_aw*`` … ``m_axi_r*`` —     —          AXI4 master per port, 64-bit
+                                              address, ``D``-bit data, 10-bit ID
+``m_axis_tx_tdata``          out   P·D        TX frame data, byte 0 in bits 7:0
+``m_axis_tx_tkeep``          out   P·D/8      byte enables, all ones but on the
+                                              last beat
+``m_axis_tx_tvalid``         out   P          TX valid
+``m_axis_tx_tready``         in    P          TX ready
+``m_axis_tx_tlast``          out   P          last beat of a frame
+``s_axis_rx_tdata``          in    P·D        RX frame data
+``s_axis_rx_tkeep``          in    P·D/8      byte enables
+``s_axis_rx_tvalid``         in    P          RX valid
+``s_axis_rx_tready``         out   P          RX ready
+``s_axis_rx_tlast``          in    P          last beat of a frame
+``s_axis_rx_tuser``          in    P          bad FCS, meaningful on the last
+                                              beat only
+``irq``                      out   1          level interrupt
+===========================  ====  =========  ==================================
+
+Streams carry whole Ethernet frames from the destination MAC address to the
+last payload byte, without preamble or FCS. The MAC adds and checks those.
+``tkeep`` is all ones on every beat but the last, where it has contiguous ones
+from bit 0. TX frames stream without gaps once their first beat is presented,
+unless ``tready`` stalls them.
+
+The AXI4 masters issue INCR bursts of full-width beats (``awsize`` and
+``arsize`` equal to log2 of D/8) that never cross a 4 KB boundary. Addresses
+are aligned to the beat, and partial writes use ``wstrb``. Read data may
+return out of order between IDs and in order within one ID. W beats follow AW
+order. A response other than OKAY is counted (MEM_ERRORS) and the data is
+used as returned.
+
+Registers
+---------
+
+All registers are 32 bits wide. Writes with partial ``wstrb`` update only the
+enabled bytes. A read of an unmapped address returns zero, and a write to it
+is ignored. Both return OKAY.
+
+=======  ==============  ====  ==========  ================================================
+Offset   Name            Acc   Reset       Description
+=======  ==============  ====  ==========  ================================================
+0x0000   ID              RO    0x4D520001  block identifier and version
+0x0004   CAPS            RO    build       [7:0] ports, [15:8] log2 of ring slots,
+                                           [31:16] peers
+0x0008   CTRL            RW    0           [0] ENABLE: fetch new WQEs
+0x000C   STATUS          RO    1           [0] IDLE: nothing in flight, fetched or queued
+0x0010   NODE_ID         RW    0           [7:0] this engine's node id
+0x0014   MAC_LO          RW    0           MAC address bits 31:0
+0x0018   MAC_HI          RW    0           [15:0] MAC address bits 47:32
+0x001C   IP_ADDR         RW    0           IPv4 address
+0x0020   UDP_PORT        RW    4791        [15:0] UDP source and destination port
+0x0024   MTU             RW    4096        [12:0] data bytes a frame, 16 to 4096
+0x0028   HOLD            RW    64          [15:0] hold time of a partial frame, cycles
+0x002C   DRR_QUANTUM     RW    4096        [15:0] deficit round robin quantum, bytes
+0x0030   RTO             RW    65536       [23:0] retransmit timeout, cycles
+0x0034   RETRY_LIMIT     RW    7           [3:0] retransmissions before DOWN
+0x0038   CREDIT_MAX      RW    256         [8:0] credit window maximum, frames
+0x003C   CREDIT_PERIOD   RW    1024        [15:0] credit regrowth period, cycles
+0x0040   RX_THROTTLE     RW    12288       [15:0] RX buffer bytes above which the
+                                           throttle bit is sent
+0x0044   IRQ_COUNT       RW    1           [15:0] CQEs per interrupt, 0 disables
+0x0048   IRQ_TIME        RW    0           [15:0] cycles from the first unsignalled
+                                           CQE to the interrupt, 0 disables
+0x004C   IRQ_STATUS      W1C   0           [0] completion interrupt pending
+0x0050   IRQ_ENABLE      RW    0           [0] drive ``irq`` from IRQ_STATUS[0]
+0x0060   SQ_BASE_LO      RW    0           submission ring base, 4 KB aligned
+0x0064   SQ_BASE_HI      RW    0
+0x0068   SQ_SIZE         RW    slots       [3:0] log2 of the ring size in blocks, 4 to
+                                           log2 of ring slots; a write resets the SQ
+                                           pointers
+0x006C   SQ_TAIL         RW    0           [15:0] doorbell, blocks posted
+0x0070   SQ_HEAD         RO    0           [15:0] blocks whose WQEs are completed
+0x0080   CQ_BASE_LO      RW    0           completion ring base, 4 KB aligned
+0x0084   CQ_BASE_HI      RW    0
+0x0088   CQ_SIZE         RW    slots       [3:0] log2 of the ring size in CQEs, 4 to
+                                           log2 of ring slots; a write resets the CQ
+                                           pointers
+0x008C   CQ_HEAD         RW    0           [15:0] CQEs consumed by software
+0x0090   CQ_TAIL         RO    0           [15:0] CQEs written
+0x0100   COUNTERS        RC    0           32 counters, 4 bytes each (see below)
+0x1000   PEERS           RW    see below   16 bytes a peer, peers 0 to 127
+0x2000   KEYS            RW    0           32 bytes a window, windows 0 to 15
+=======  ==============  ====  ==========  ================================================
+
+The ring pointers SQ_TAIL, SQ_HEAD, CQ_HEAD and CQ_TAIL are free-running
+16-bit counts. A ring position is the count modulo the ring size. The ring is
+empty when head equals tail and full when tail minus head equals the size.
+SQ_SIZE and CQ_SIZE must only be written while CTRL.ENABLE is 0 and
+STATUS.IDLE is 1. Writing SQ_SIZE sets SQ_TAIL and SQ_HEAD to 0, and writing
+CQ_SIZE sets CQ_HEAD and CQ_TAIL to 0.
+
+Counters are 32 bits and saturate at all ones. Writing any value to a counter
+clears it.
+
+=====  ====================  ======================================================
+Index  Name                  Counts
+=====  ====================  ======================================================
+0      RX_BAD_FCS            frames with the bad-FCS flag
+1      RX_BAD_ETH            wrong destination MAC or EtherType
+2      RX_BAD_IP             wrong IP version, header length, protocol, destination
+                             or total length
+3      RX_BAD_IP_CSUM        IPv4 header checksum errors
+4      RX_BAD_UDP            wrong UDP destination port or length
+5      RX_BAD_TRANSPORT      wrong transport version, type or destination node
+6      RX_BAD_SOURCE         source node out of range or on the other port
+7      RX_BAD_EPOCH          session epoch differs from the peer entry's
+8      RX_BAD_RECORDS        record count does not match the bytes carried
+9      RX_BAD_LENGTH         frame shorter than 64 bytes or longer than 5,184
+10     RX_DUP_REQ            completed REQ frames received again and answered again
+11     RX_EXECUTING          REQ frames received again while still executing
+12     RX_OUT_OF_WINDOW      REQ frames outside the receive window
+13     RX_BAD_ACK            acknowledgments outside the sent range
+14     RX_DUP_RESP           RESP frames for a descriptor already answered or retired
+15     RX_STRAY_RESP         RESP frames for a PSN that is not outstanding
+16     RX_DUP_NO_SPACE       duplicates not answered for lack of response descriptors
+17     RX_KEY_FAIL           records failing a key, bounds or rights check
+18     RX_NAK                NAK frames received
+19     RX_WRONG_LANE         frames arriving on the other port
+20     RX_PEER_DOWN          frames from a source that is not UP
+21     RX_FRAMES             frames accepted
+22     TX_REQ                REQ frames sent
+23     TX_RESP               RESP frames sent
+24     TX_ACK                ACK frames sent
+25     WQE_ERRORS            WQEs failing validation
+26     RETRANSMITS           REQ frames sent again
+27     TIMEOUTS              retransmit timer expiries
+28     CQ_FULL_STALLS        cycles commit waits on a full completion ring
+29     MEM_ERRORS            AXI4 responses other than OKAY
+=====  ====================  ======================================================
+
+Counters 12, 16, 17, 18, 19, 26 and 27 count events of features that are not
+built in this release and stay at zero.
+
+Interrupt
+~~~~~~~~~
+
+IRQ_STATUS[0] is set when IRQ_COUNT CQEs have been written since it was last
+set, or when IRQ_TIME cycles have passed since the first CQE written after it
+was last set. A zero in either register disables that condition. ``irq`` is
+IRQ_STATUS[0] and IRQ_ENABLE[0]. Software clears IRQ_STATUS[0] by writing 1.
+
+Peer table
+~~~~~~~~~~
+
+Each peer ``p`` has a 16-byte entry at 0x1000 + 16·p. The peer index is the
+peer's node id.
+
+======  =========  ==========================================================
+Offset  Name       Description
+======  =========  ==========================================================
+0x0     STATE      [1:0] state (0 DISABLED, 1 UP, 2 DOWN), [15:8] session epoch
+0x4     MAC_LO     peer MAC address bits 31:0
+0x8     MAC_HI     [15:0] peer MAC address bits 47:32
+0xC     IP         peer IPv4 address
+======  =========  ==========================================================
+
+A write to STATE is a request, and a read returns the current state and epoch.
+
+================  ===============  ===============================================
+Current state     Write            Effect
+================  ===============  ===============================================
+DISABLED          UP, epoch E      UP with epoch E at once; PSN state of the peer
+                                   is cleared in both directions
+DISABLED          other            ignored
+UP                DOWN or          DOWN at once
+                  DISABLED
+UP                UP               ignored
+DOWN              UP, epoch E      UP with epoch E once the peer is quiet; PSN
+                                   state cleared
+DOWN              DISABLED         DISABLED once the peer is quiet
+DOWN              DOWN             ignored
+================  ===============  ===============================================
+
+A peer is quiet when the requester has no frame descriptor for it in the
+answered state, the responder has no accepted frame from it that has not
+completed, no RESP frame to it is queued or being built, and TX holds no frame
+or payload read for it. A pending request to leave DOWN is replaced by a later
+write, and software polls STATE to see it take effect.
+
+Effects of DOWN:
+
+* New WQEs to the peer fail in the decoder with DEST_NOT_UP.
+* WQEs queued for the peer and not yet in a frame complete with PEER_DOWN.
+* Frames to the peer that are formed but not yet answered complete with
+  PEER_DOWN for each of their WQEs. Frames still waiting in TX are discarded.
+* Frames in the answered state (their RESP is being landed) finish their
+  memory writes and complete normally.
+* ACK and RESP frames from the peer are dropped (RX_PEER_DOWN), and so are
+  REQ frames.
+
+Key table
+~~~~~~~~~
+
+Window ``k`` has a 32-byte entry at 0x2000 + 32·k: base address (0x00 low,
+0x04 high), length in bytes (0x08) and an access word (0x0C) with [11:0] tag,
+[16] local read, [17] local write, [18] remote read, [19] remote write, [20]
+remote atomic and [31] valid. A key is 16 bits, with the window index in
+bits 3:0 and the tag in bits 15:4. The key checks are not built in this
+release: keys are carried in WQEs and records but not checked, and no write
+is refused.
+
+Submission ring and WQE format
+------------------------------
+
+The submission ring holds 32-byte blocks at SQ_BASE + 32·(count mod size).
+A WQE is one header block, followed by inline data blocks for an inline PUT.
+The slot number of a WQE is the ring position of its header block. Software
+writes WQEs, then writes SQ_TAIL with the count of blocks posted. The engine
+fetches blocks up to SQ_TAIL, but never more than the ring size past SQ_HEAD.
+SQ_HEAD moves past a WQE's blocks when its CQE is written, after which
+software may reuse them. A WQE may wrap around the end of the ring.
+
+Header block fields (multi-byte fields little-endian, as software writes
+them):
+
+=======  ====  ===========  ====================================================
+Bytes    Bits  Field        Description
+=======  ====  ===========  ====================================================
+0        3:0   OPCODE       0 NOP, 1 PUT, 2 GET, 3 FADD, 4 CAS
+0        7:4   —            reserved, 0
+1        0     FENCE        wait for every earlier request to be acknowledged
+1        1     INLINE       PUT data follows in the next blocks
+1        7:2   —            reserved, 0
+2        7:0   BLOCKS       blocks in this WQE, 1 to 4
+3        7:0   DEST         destination peer (node id)
+4–5            LENGTH       bytes, 1 to 4,096 (8 for FADD and CAS)
+6–7            RKEY         remote key
+8–15           RADDR        remote address
+16–23          LADDR        local address (PUT source, GET destination)
+16–23          OPERAND_A    FADD addend, CAS compare value
+24–25          LKEY         local key (PUT, GET)
+24–31          OPERAND_B    CAS swap value
+=======  ====  ===========  ====================================================
+
+Bytes 26 to 31 of a PUT or GET, bytes 24 to 31 of a FADD and bytes 3 to 31 of
+a NOP are ignored. An inline PUT carries its LENGTH bytes (at most 96) from
+byte 0 of the block after the header. Its BLOCKS is 1 + ceil(LENGTH / 32), so
+it takes 2 to 4 slots, and a ring of inline PUTs holds fewer requests in
+flight than a ring of single-block WQEs. Every other WQE has BLOCKS = 1.
+
+Validation
+~~~~~~~~~~
+
+The decoder checks each WQE in the order below. The first failing check sets
+the status, the WQE is never sent, and its CQE is written in its ring
+position with that status. The rest of the ring proceeds normally. A FENCE
+flag on a failing WQE still opens a new fence epoch.
+
+==  ==============================================================  ============
+#   Check                                                           Status
+==  ==============================================================  ============
+1   OPCODE is 0 to 4 and bits 7:4 of byte 0 are 0                   BAD_OPCODE
+2   reserved flag bits are 0, and INLINE only with PUT              BAD_FLAGS
+3   BLOCKS is 1 to 4                                                BAD_BLOCKS
+4   BLOCKS is 1 + ceil(LENGTH/32) for an inline PUT (LENGTH ≤ 96)   BAD_BLOCKS
+    and 1 otherwise
+5   LENGTH is 1 to 4,096 for PUT and GET, at most 96 inline, and 8  BAD_LENGTH
+    for FADD and CAS
+6   RADDR is 8-byte aligned for FADD and CAS                        BAD_ALIGN
+7   DEST is below the number of peers                               BAD_DEST
+8   DEST is UP                                                      DEST_NOT_UP
+9   the data (PUT) or response data (GET) padded to 16 bytes, or    OVER_MTU
+    16 bytes for an atomic, is at most MTU
+==  ==============================================================  ============
+
+NOPs are checked only against checks 1 to 4. When check 3 fails, the WQE is
+taken to occupy one block. When check 4 fails, it occupies BLOCKS blocks and
+check 5 onward are not applied. An inline PUT whose LENGTH exceeds 96 fails
+check 4 when BLOCKS is not 1 + ceil(LENGTH/32) and check 5 otherwise.
+
+Completion ring and CQE format
+------------------------------
+
+The engine writes one 16-byte CQE per WQE at CQ_BASE + 16·(CQ_TAIL mod size),
+in slot order, and then advances CQ_TAIL. It waits while the ring is full
+(CQ_TAIL − CQ_HEAD equals the size), and no completion is lost.
+
+=======  ====  =========  ========================================================
+Bytes    Bits  Field      Description
+=======  ====  =========  ========================================================
+0–7            RESULT     original memory value for FADD and CAS, otherwise 0
+8–9            SLOT       slot number of the WQE
+10       3:0   OPCODE     the WQE's OPCODE field
+11       7:0   STATUS     completion status
+12       0     PHASE      1 on the first pass of the ring, then alternating
+12–15          —          0
+=======  ====  =========  ========================================================
+
+PHASE is 1 when ⌊CQ_TAIL / size⌋ is even at the time of the write, and 0 when
+it is odd.
+
+====  ===============  ===========================================================
+Code  Name             Meaning
+====  ===============  ===========================================================
+0x00  OK               completed
+0x01  BAD_OPCODE       validation check 1
+0x02  BAD_FLAGS        validation check 2
+0x03  BAD_BLOCKS       validation checks 3 and 4
+0x04  BAD_LENGTH       validation check 5
+0x05  BAD_ALIGN        validation check 6
+0x06  BAD_DEST         validation check 7
+0x07  DEST_NOT_UP      validation check 8
+0x08  OVER_MTU         validation check 9
+0x09  BAD_LKEY         local key check (later release)
+0x10  PEER_DOWN        the peer went DOWN before the request was answered
+0x11  RETRY_EXCEEDED   the retry limit was reached (later release)
+0x12  REMOTE_ACCESS    the peer refused the request (later release)
+====  ===============  ===========================================================
+
+A NOP completes with OK once every earlier WQE has completed. It is never
+sent.
+
+Frame format
+------------
+
+Every frame starts with 64 bytes of headers. Multi-byte header and record
+fields are big-endian (network order).
+
+=======  =====  ======================================================================
+Offset   Bytes  Field
+=======  =====  ======================================================================
+0        6      Ethernet destination: the peer's MAC from the peer table
+6        6      Ethernet source: MAC_HI, MAC_LO
+12       2      EtherType 0x0800
+14       1      IPv4 version and header length, 0x45
+15       1      DSCP and ECN, 0
+16       2      IPv4 total length: frame length − 14
+18       2      identification, 0
+20       2      flags and fragment offset, 0x4000 (don't fragment)
+22       1      TTL, 64
+23       1      protocol, 17 (UDP)
+24       2      IPv4 header checksum
+26       4      source IPv4 address: IP_ADDR
+30       4      destination IPv4 address: the peer's IP
+34       2      UDP source port: UDP_PORT
+36       2      UDP destination port: UDP_PORT
+38       2      UDP length: frame length − 34
+40       2      UDP checksum, 0
+42       1      [7:4] transport version 1, [3:0] frame type (1 REQ, 2 RESP, 3 ACK)
+43       1      flags: [0] THROTTLE, others 0
+44       1      source node id
+45       1      destination node id
+46       1      session epoch of the sender's peer entry for the destination
+47       1      NAK code, 0 (NAKs come in a later release)
+48       3      PSN: REQ, the frame's PSN; RESP, the PSN of the REQ it answers; ACK, 0
+51       3      ACK PSN: every REQ PSN from the destination below it is completed
+54       8      SACK bitmap: bit i (bit 0 in byte 61) set when PSN ACK PSN + 1 + i
+                is completed
+62       1      record count, 0 to 64
+63       1      NAK record index, 0
+=======  =====  ======================================================================
+
+Records follow from offset 64, each a 16-byte header and its data padded
+with zeros to a multiple of 16 bytes.
+
+=======  =====  ==========================================================
+Offset   Bytes  Field
+=======  =====  ==========================================================
+0        2      [15:12] opcode, [11:0] LENGTH − 1
+2        2      RKEY
+4        2      requester's slot number (GET, FADD, CAS; 0 for PUT)
+6        2      atomic sequence number (FADD, CAS; 0 otherwise)
+8        8      RADDR
+=======  =====  ==========================================================
+
+================  ==========================================================
+Record            Data
+================  ==========================================================
+REQ PUT           LENGTH bytes of payload
+REQ GET           none
+REQ FADD, CAS     16 bytes: OPERAND_A, then OPERAND_B (0 for FADD)
+RESP GET          LENGTH bytes read at RADDR
+RESP FADD, CAS    16 bytes: the original value, then 8 zero bytes
+================  ==========================================================
+
+A RESP frame carries one record for each GET, FADD and CAS record of the REQ
+frame it answers, in the same order, each with the header of its request.
+An ACK frame has no records and is 64 bytes long. The padded data of a REQ
+frame is at most MTU bytes, and so is the padded data of the RESP it will
+cause. A frame holds at most 64 records, so no frame exceeds 5,184 bytes.
+
+Every frame carries the ACK PSN and SACK bitmap of the sender's receive
+window for the destination, and the THROTTLE flag of the sender's RX buffer.
+
+Operation
+---------
+
+Dispatch and packing
+~~~~~~~~~~~~~~~~~~~~
+
+Each valid WQE is appended to a queue for its destination. Several requests
+for one destination are packed into one REQ frame, in ring order. A frame is
+formed for a destination when its queue holds 64 records or MTU bytes of
+padded data (or response data), when the oldest queued request has waited
+HOLD cycles, or when a fence is waiting. Destinations that are ready are
+served by deficit round robin with a quantum of DRR_QUANTUM bytes. A frame
+never holds records of two fence epochs, and never more GET and atomic records
+than the destination's remaining response credit. PUT payload is read from
+LADDR as the frame forms. A frame is sent only when all its data is present.
+
+REQ frames take consecutive PSNs per destination, starting at 0 when the peer
+goes UP, modulo 2\ :sup:`24`. They leave in PSN order. A destination has at
+most 256 frames between its oldest unretired PSN and its next PSN.
+
+TX sends ACK frames first, then RESP frames, then REQ frames, choosing only
+between whole frames.
+
+Acknowledgment and retirement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A REQ frame with only PUT records retires when a frame from its destination
+carries an ACK PSN above its PSN or its SACK bit. A REQ frame with a GET or
+atomic record retires when its RESP frame has been received and every byte of
+the RESP data has been written to memory with its B response. The first copy
+of a RESP acts, and later copies are dropped and counted. An ACK PSN outside
+the range from the oldest unretired PSN to the next PSN, in modular
+arithmetic, is dropped and counted (RX_BAD_ACK), and so is its SACK bitmap.
+
+When a frame retires, each of its WQEs is done. Done WQEs complete in ring
+order as described above.
+
+This release has no retransmission. It assumes a lossless network, and a
+lost frame leaves its WQEs without a CQE until the peer is put DOWN.
+
+Responder
+~~~~~~~~~
+
+A REQ frame that passes the receive checks is classified against the
+source's receive window. Let d be its PSN minus the window's ACK PSN, modulo
+2\ :sup:`24`.
+
+=============================================  ===================================
+Frame                                          Action
+=============================================  ===================================
+d < 256, not received before                   accepted and executed
+d < 256, received, not completed               dropped (RX_EXECUTING)
+d < 256 and completed, or PSN within 256       answered again (RX_DUP_REQ): PUTs
+below the ACK PSN                              are not written again, GETs are
+                                               read again
+anything else                                  dropped (RX_OUT_OF_WINDOW)
+=============================================  ===================================
+
+An accepted frame's PUT data is written to RADDR. Its GETs are read after
+every write of the frame has its B response. A frame completes when every
+write has its B response, and frames of one port complete in the order they
+were accepted. Completion marks the PSN completed and advances the window's
+ACK PSN over the completed run. A frame with only PUT records is then
+answered by an ACK, and ACKs for one source coalesce. A frame with GET or
+atomic records is answered by a RESP frame.
+
+The responder reserves response descriptors for each source equal to the
+response credit, and a requester never has more GET and atomic records
+unretired at a peer than that credit, so an original frame always fits. A
+duplicate whose records do not fit the duplicate pool is dropped and counted
+(RX_DUP_NO_SPACE).
+
+Receive checks
+~~~~~~~~~~~~~~
+
+The RX path stores a whole frame before anything acts on it. A frame is
+dropped with no other effect, and its counter incremented, when any of the
+following holds (the first in this order is counted):
+
+#. the bad-FCS flag is set on the last beat (RX_BAD_FCS)
+#. the frame is shorter than 64 bytes or longer than 5,184 bytes
+   (RX_BAD_LENGTH)
+#. the destination MAC is not MAC_HI, MAC_LO or the EtherType is not 0x0800
+   (RX_BAD_ETH)
+#. the IP version or header length is not 0x45, the protocol is not 17, the
+   destination is not IP_ADDR or the total length is not the frame length − 14
+   (RX_BAD_IP)
+#. the IPv4 header checksum is wrong (RX_BAD_IP_CSUM)
+#. the UDP destination port is not UDP_PORT or the UDP length is not the
+   frame length − 34 (RX_BAD_UDP)
+#. the transport version is not 1, the type is not 1 to 3 or the destination
+   node is not NODE_ID (RX_BAD_TRANSPORT)
+#. the source node is not below the number of peers (RX_BAD_SOURCE)
+#. the source is not UP (RX_PEER_DOWN)
+#. the session epoch differs from the source's peer entry (RX_BAD_EPOCH)
+#. the records, walked by their opcodes and lengths, do not end exactly at
+   the end of the frame, or their number differs from the record count, or a
+   record opcode is not valid for the frame type (RX_BAD_RECORDS)
+
+A frame that passes is counted in RX_FRAMES, and its ACK PSN and SACK bitmap
+are processed. A RESP frame whose PSN is not an outstanding frame with GET or
+atomic records is dropped (RX_STRAY_RESP, or RX_DUP_RESP when it was already
+answered). The frame buffer holds at least two frames of the largest size.
+When it is full, ``s_axis_rx_tready`` is held low. It drains into memory
+writes alone and never waits on TX.
+
+Ordering
+--------
+
+Submission order is ring order. A fence epoch is the run of WQEs from one
+FENCE WQE to the next. The rules are:
+
+* CQEs are written in ring order, exactly one per WQE.
+* No request of a fence epoch is sent before every request of earlier epochs
+  has retired (been acknowledged or answered). Its frames may already be
+  formed and their payload read.
+* Requests to one destination leave in ring order, but the responder may
+  execute the records of several frames in any order.
+
+The outcome where two requests meet on one address or resource:
+
+================================================  ============================================
+Requests                                          Outcome
+================================================  ============================================
+two PUTs to overlapping remote bytes, same epoch  order free; each byte ends with the value of
+                                                  one of the two PUTs
+two PUTs to overlapping remote bytes, separated   the later PUT's bytes are in memory
+by a fence
+PUT and GET on overlapping remote bytes, same     order free; each byte the GET returns is the
+epoch                                             value before or after the PUT
+PUT then GET, separated by a fence                the GET returns the PUT's bytes
+GET landing and a PUT reading the same local      order free, unless a fence separates them
+bytes, same epoch
+two GETs landing on overlapping local bytes,      order free; each byte ends with one of the
+same epoch                                        returned values
+FADD and CAS on one remote word                   executed one at a time in some order
+                                                  (later release); the results form one valid
+                                                  serialization
+requests from two engines to one remote address   order free between engines
+WQEs to a peer that goes DOWN                     those answered complete normally, the rest
+                                                  with PEER_DOWN
+CQE writes and software reuse of a slot           a slot is reused only after SQ_HEAD passes it
+================================================  ============================================
+
+Software that needs an order inside an epoch must use a fence or wait for
+the CQE.
