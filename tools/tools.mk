@@ -1,0 +1,9 @@
+# Commands of the team's simulator and synthesis tool
+
+# Simulation: compile and run one test top
+SIM_RUN := poppy sim --timescale 1ns/1ps
+# Random initial state of one module, @SEED@ and @MODULE@ filled in per test
+SIM_RANDINIT := --two-state=random:@SEED@ --two-state-module @MODULE@
+
+# Elaboration check: no latch, loop, undriven or multiply driven net
+ELAB_CHECK := gatesyn lint --rules chip --no-latches
