@@ -1,0 +1,1 @@
+${MR_ROOT}/rtl/mr_packer.v

@@ -1,0 +1,2 @@
+${MR_ROOT}/rtl/mr_responder.v
+${MR_ROOT}/rtl/mr_resp_build.v

@@ -1,0 +1,2 @@
+${MR_ROOT}/rtl/mr_tx_arb.v
+${MR_ROOT}/rtl/mr_axi_port.v
