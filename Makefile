@@ -10,7 +10,7 @@ SMALL_TOP := mr_engine_small
 
 include tools/tools.mk
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test elab model clean
 
 all: lint test elab
 
@@ -34,6 +34,19 @@ elab:
 	$(ELAB_CHECK) --top $(SMALL_TOP) -f $(SMALL_F) > $(BUILD)/elab/$(SMALL_TOP).log 2>&1 || \
 	  { tail -40 $(BUILD)/elab/$(SMALL_TOP).log; exit 1; }
 	@echo "elab: $(SMALL_TOP) passed"
+
+# Protocol models, outside CI
+MODELS := $(basename $(notdir $(wildcard model/*.m)))
+model:
+	@mkdir -p $(BUILD)/model
+	@for m in $(MODELS); do \
+	  echo "model: $$m"; \
+	  rumur --output $(BUILD)/model/$$m.c model/$$m.m || exit 1; \
+	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread || exit 1; \
+	  timeout 300 $(BUILD)/model/$$m > $(BUILD)/model/$$m.log 2>&1; rc=$$?; \
+	  tail -4 $(BUILD)/model/$$m.log; \
+	  grep -q "No error found" $(BUILD)/model/$$m.log && [ $$rc -eq 0 ] || { echo "model: $$m failed"; exit 1; }; \
+	done
 
 clean:
 	rm -rf $(BUILD)
