@@ -481,7 +481,9 @@ LADDR as the frame forms. A frame is sent only when all its data is present.
 
 REQ frames take consecutive PSNs per destination, starting at 0 when the peer
 goes UP, modulo 2\ :sup:`24`. They leave in PSN order. A destination has at
-most 256 frames between its oldest unretired PSN and its next PSN.
+most 255 frames between its oldest unretired PSN and its next PSN, counting
+retired frames above the oldest unretired one, so a new PSN never reuses the
+descriptor of an unretired frame.
 
 TX sends ACK frames first, then RESP frames, then REQ frames, choosing only
 between whole frames.
@@ -502,6 +504,10 @@ order as described above.
 
 This release has no retransmission. It assumes a lossless network, and a
 lost frame leaves its WQEs without a CQE until the peer is put DOWN.
+
+When retransmission is added, its deadlines, retransmissions and ACK
+processing will apply only to frames that have left TX. A frame held behind a
+fence has not been sent and can neither time out nor be acknowledged.
 
 Responder
 ~~~~~~~~~
@@ -534,6 +540,11 @@ response credit, and a requester never has more GET and atomic records
 unretired at a peer than that credit, so an original frame always fits. A
 duplicate whose records do not fit the duplicate pool is dropped and counted
 (RX_DUP_NO_SPACE).
+
+Key checks, when they are added, apply only to a frame that the window
+accepts as new. A completed duplicate is answered again without a key check,
+and an out-of-window frame is dropped, so a late copy of a frame can never
+raise a NAK.
 
 Receive checks
 ~~~~~~~~~~~~~~
@@ -609,3 +620,37 @@ CQE writes and software reuse of a slot           a slot is reused only after SQ
 
 Software that needs an order inside an epoch must use a fence or wait for
 the CQE.
+
+Protocol model
+--------------
+
+The PSN, selective acknowledgment, duplicate window, replay cache and
+session epoch rules are checked by a Murphi model (``model/mr_protocol.m``,
+``make model``) at the smallest size at which requests collide: a 3-bit PSN
+space, a window of two frames, a one-bit selective bitmap, a two-entry
+replay cache and channels of three messages each way that lose, duplicate
+and reorder. A PUT, a fenced FADD and, after both ends reopen the link with a
+new epoch, a second FADD are carried. The model checks that every frame
+executes at most once, that a retired frame has executed exactly once, that
+FADD results are those of their execution, that completions follow ring
+order, that the fenced frame leaves only after the frame before it retires,
+that the outstanding count never underflows and that the work can always
+complete. It found no error. Variants with one rule removed each fail, which
+shows that the rules above are needed:
+
+* answering duplicates only inside the window (no range below the ACK PSN)
+  can leave a requester retransmitting forever after a lost ACK,
+* taking an ACK PSN outside the sent range retires frames that never
+  executed,
+* ignoring the session epoch executes a frame of the old session again,
+* retransmitting a frame that has not left TX breaks the fence,
+* answering a duplicate FADD from memory instead of the replay cache returns
+  a wrong result,
+* acting on a second copy of a RESP underflows the outstanding count.
+
+Writing the model settled these rules: only frames that have left TX are
+retransmitted; a RESP or ACK of another epoch is dropped; a RESP for a frame
+that has no response records is unexpected and dropped; both ends reopen a
+session only when the old one is quiet. The model leaves out several records
+per frame, the response credit, the key checks and NAKs, and DOWN requested
+by software in mid-operation.

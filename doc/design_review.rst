@@ -1,0 +1,146 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who worked concrete cases through it. A second review added six cases.
+Each finding below has its failing case, its severity, the fix that is now in
+the design and the test or run that covers it. A test name refers to
+``dv/tests.list``. Where the feature comes in a later release, the row says
+so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - 32 FADDs retire behind a stalled PUT, and the 33rd reuses result
+       index 0 before slot 1's CQE is written.
+     - corruption
+     - Atomics take a sequence in ring order and wait while 32 are issued
+       and not committed.
+     - Atomics come in a later release. The gate is in the issue window
+       (``unit_issue_window``).
+   * - DR2
+     - A duplicated RESP or a repeated SACK bit retires a frame twice, the
+       fence counter drops early and later underflows.
+     - fence violation, hang
+     - Descriptors are open, answered or retired, and only a move out of
+       open acts. Later copies are dropped and counted.
+     - ``top_dup_resp_fence``, ``unit_reliability``, protocol model
+   * - DR3
+     - After a reset, a peer's old PSNs are taken for a new session's.
+     - double atomic, lost PUT
+     - A session epoch in each peer entry, carried in every frame. Frames
+       of another epoch are dropped.
+     - ``top_session_epoch``, protocol model
+   * - DR4
+     - A peer re-enabled while the responder still executes its old frame
+       sets a bit of the new session.
+     - lost PUT
+     - Leaving DOWN waits until the peer is quiet.
+     - ``top_down_reenable_busy``, ``unit_regs``
+   * - DR5
+     - DOWN while a RESP is being landed completes the GET early, and the
+       late data lands in a reused buffer.
+     - write after CQE
+     - Answered frames finish their writes and retire normally. Only queued
+       and open requests complete with PEER_DOWN.
+     - ``top_down_during_landing``
+   * - DR6
+     - A GET flood fills the responder's descriptor queue and a valid frame
+       is dropped.
+     - hang
+     - A response credit per peer, and descriptor partitions per source to
+       match.
+     - ``top_get_flood``
+   * - DR7
+     - A request longer than the MTU register never fits a frame.
+     - livelock
+     - The decoder fails it with OVER_MTU.
+     - ``top_mtu_boundaries``, ``unit_wqe_decode``
+   * - DR8
+     - A fence per episode makes both rate targets unreachable.
+     - target
+     - Dispatch runs one fence epoch ahead, and the rate test runs without
+       fences and reports the fenced figure.
+     - ``top_fence_per_episode``, rate bench
+   * - DR9
+     - The large build's image and tracking RAM cannot take the fetch rate.
+     - target
+     - Eight banks by slot in the large build.
+     - Large build comes in a later release.
+   * - DR10
+     - The next-slot RAM needs two hops and two appends per cycle.
+     - target
+     - Two copies of the next-slot RAM written through an append FIFO.
+     - ``unit_packer``
+   * - DR11
+     - Inline WQEs take several slots, so fewer requests fit the ring.
+     - capacity
+     - No fix. The specification states the slot cost of inline data.
+     - ``top_ring_full_in_flight``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A fence-held frame in the reliability ring times out and leaves as a
+       retransmission before the fence is released.
+     - fence violation
+     - Deadlines, retransmission and ACKs apply only to frames that have
+       left TX. The protocol model retransmits only sent frames.
+     - Retransmission comes in a later release. Protocol model (a variant
+       that retransmits unsent frames fails the fence invariant).
+   * - 2
+     - Counting unretired frames lets PSN 256 overwrite the descriptor of an
+       unretired PSN 0.
+     - hang
+     - A peer is eligible only while its next PSN minus its base PSN is
+       below 255.
+     - ``unit_reliability``, ``unit_packer``
+   * - 3
+     - Fence-held frames fill the payload buffer and block a retransmission
+       or a RESP.
+     - deadlock
+     - RESP frames are built in their own buffer. Next-epoch REQ frames may
+       take at most half of the payload buffer.
+     - ``top_get_flood``; the retransmission reserve comes with
+       retransmission.
+   * - 4
+     - A frame of an old session waits in TX while the peer is taken DOWN and
+       UP again, then leaves with the new epoch.
+     - lost PUT
+     - On DOWN, unsent frames of the peer are discarded, and the peer is
+       quiet only when TX holds no frame or payload read for it.
+     - ``top_down_reenable_busy``
+   * - 5
+     - Duplicate GETs take the descriptors that an original frame needs.
+     - deadlock
+     - Duplicates use a separate pool, and a duplicate that does not fit is
+       dropped and counted.
+     - ``unit_resp_build``
+   * - 6
+     - A late duplicate to a closed window fails the key check and takes the
+       link down.
+     - spurious DOWN
+     - The PSN is classified first. Only a new, in-window frame can raise a
+       NAK, and a completed duplicate is answered without a key check.
+     - Key checks come in a later release. The rule is in the
+       specification.
