@@ -654,3 +654,17 @@ that has no response records is unexpected and dropped; both ends reopen a
 session only when the old one is quiet. The model leaves out several records
 per frame, the response credit, the key checks and NAKs, and DOWN requested
 by software in mid-operation.
+
+A second model (``model/mr_rx_pipeline.m``) follows one source's receive
+window cycle by cycle: classification reads the table in one cycle and
+decides and writes the received bit in the next, frames execute in acceptance
+order with a write latency of one or two cycles, completion sets the
+completed bit, and a walker advances the ACK PSN one PSN a cycle, clearing
+the bits it passes. Ten frames cross the 3-bit PSN wrap. It checks that no
+frame executes twice, that the ACK PSN passes only completed frames and that
+every frame can complete, and it found no error. Without a bypass from the
+previous decision to the next, the same PSN arriving in two consecutive
+cycles is accepted twice, so the receive window must forward a decision to
+the classification that follows it. The model assumes that no copy of a frame
+more than the duplicate range below the ACK PSN is still in the network,
+which the 24-bit PSN space makes true of the design.
