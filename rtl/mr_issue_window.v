@@ -1,6 +1,9 @@
 // Issue window: tracking, fence epochs, dispatch
 module mr_issue_window #(
+    // verilator lint_off UNUSEDPARAM
+    // Destinations are range checked by the decoder, so the peer count is not needed here
     parameter integer NUM_PEERS = 32,
+    // verilator lint_on UNUSEDPARAM
     parameter integer SLOT_W = 10
 ) (
     input wire clk,
@@ -51,6 +54,166 @@ module mr_issue_window #(
 
     output wire window_idle
 );
-`include "mr_defs.vh"
+  `include "mr_defs.vh"
+
+  localparam integer CNT_W = SLOT_W + 1;
+  localparam integer ATOMIC_W = 6;
+  localparam [ATOMIC_W-1:0] ATOMIC_LIMIT = MR_ATOMIC_SLOTS[ATOMIC_W-1:0];
+  localparam integer APP_W = SLOT_W + MR_NODE_W + MR_OPC_W + MR_LEN_W + MR_FEPOCH_W + MR_ASEQ_W;
+  localparam integer APP_ADDR_W = 1;
+  localparam integer APP_DEPTH = 2;
+
+  reg [MR_FEPOCH_W-1:0] epoch_cur_reg;
+  reg [MR_FEPOCH_W-1:0] epoch_last_reg;
+  reg [CNT_W-1:0] unformed_cur_reg;
+  reg [CNT_W-1:0] unformed_next_reg;
+  reg [CNT_W-1:0] unretired_cur_reg;
+  reg [CNT_W-1:0] unretired_next_reg;
+  reg [ATOMIC_W-1:0] atomic_open_reg;
+  reg [MR_ASEQ_W-1:0] aseq_reg;
+
+  reg trk_valid_reg;
+  reg [SLOT_W-1:0] trk_slot_reg;
+  reg [3:0] trk_opcode_reg;
+  reg [2:0] trk_blocks_reg;
+  reg trk_done_reg;
+  reg [7:0] trk_status_reg;
+
+  wire app_fifo_ready;
+  wire [APP_W-1:0] app_fifo_data;
+  wire [APP_ADDR_W:0] app_fifo_count;
+
+  // Classify the offered WQE
+  wire dec_failed = (s_dec_status != MR_ST_OK);
+  wire dec_done = dec_failed || (s_dec_opcode == MR_OP_NOP);
+  wire dec_atomic = !dec_done && ((s_dec_opcode == MR_OP_FADD) || (s_dec_opcode == MR_OP_CAS));
+  wire [MR_FEPOCH_W-1:0] dec_epoch = epoch_last_reg + {{(MR_FEPOCH_W - 1) {1'b0}}, s_dec_fence};
+  wire next_started = (epoch_last_reg != epoch_cur_reg);
+
+  // Stall a second pending fence and the 33rd open atomic
+  wire epoch_stall = s_dec_fence && next_started;
+  wire atomic_stall = dec_atomic && (atomic_open_reg == ATOMIC_LIMIT);
+
+  assign s_dec_ready = app_fifo_ready && !epoch_stall && !atomic_stall;
+
+  wire dec_accept = s_dec_valid && s_dec_ready;
+  wire dec_dispatch = dec_accept && !dec_done;
+  wire dec_in_next = (dec_epoch != epoch_cur_reg);
+
+  // Count dispatched requests per epoch at acceptance
+  wire [CNT_W-1:0] add_cur = {{(CNT_W - 1) {1'b0}}, dec_dispatch && !dec_in_next};
+  wire [CNT_W-1:0] add_next = {{(CNT_W - 1) {1'b0}}, dec_dispatch && dec_in_next};
+
+  wire [MR_FEPOCH_W-1:0] epoch_next = epoch_cur_reg + 1'b1;
+  wire formed_cur = formed_valid && (formed_epoch == epoch_cur_reg);
+  wire formed_next = formed_valid && (formed_epoch == epoch_next);
+  wire retired_cur = retired_valid && (retired_epoch == epoch_cur_reg);
+  wire retired_next = retired_valid && (retired_epoch == epoch_next);
+
+  wire [CNT_W-1:0] formed_amount = {{(CNT_W - MR_REC_CNT_W) {1'b0}}, formed_count};
+  wire [CNT_W-1:0] retired_amount = {{(CNT_W - MR_REC_CNT_W) {1'b0}}, retired_count};
+
+  wire [CNT_W-1:0] unformed_cur_next = unformed_cur_reg + add_cur - (formed_cur ? formed_amount : {CNT_W{1'b0}});
+  wire [CNT_W-1:0] unformed_next_next = unformed_next_reg + add_next - (formed_next ? formed_amount : {CNT_W{1'b0}});
+  wire [CNT_W-1:0] unretired_cur_next = unretired_cur_reg + add_cur - (retired_cur ? retired_amount : {CNT_W{1'b0}});
+  wire [CNT_W-1:0] unretired_next_next = unretired_next_reg + add_next - (retired_next ? retired_amount : {CNT_W{1'b0}});
+
+  // Release the next epoch once the current one has nothing unretired
+  wire epoch_advance = next_started && (unretired_cur_reg == {CNT_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      epoch_cur_reg      <= {MR_FEPOCH_W{1'b0}};
+      epoch_last_reg     <= {MR_FEPOCH_W{1'b0}};
+      unformed_cur_reg   <= {CNT_W{1'b0}};
+      unformed_next_reg  <= {CNT_W{1'b0}};
+      unretired_cur_reg  <= {CNT_W{1'b0}};
+      unretired_next_reg <= {CNT_W{1'b0}};
+    end else begin
+      if (dec_accept) epoch_last_reg <= dec_epoch;
+      if (epoch_advance) begin
+        epoch_cur_reg      <= epoch_next;
+        unformed_cur_reg   <= unformed_next_next;
+        unretired_cur_reg  <= unretired_next_next;
+        unformed_next_reg  <= {CNT_W{1'b0}};
+        unretired_next_reg <= {CNT_W{1'b0}};
+      end else begin
+        unformed_cur_reg   <= unformed_cur_next;
+        unretired_cur_reg  <= unretired_cur_next;
+        unformed_next_reg  <= unformed_next_next;
+        unretired_next_reg <= unretired_next_next;
+      end
+    end
+  end
+
+  // Number atomics and gate them on commits
+  wire atomic_take = dec_dispatch && dec_atomic;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      atomic_open_reg <= {ATOMIC_W{1'b0}};
+      aseq_reg <= {MR_ASEQ_W{1'b0}};
+    end else begin
+      if (atomic_take) aseq_reg <= aseq_reg + 1'b1;
+      if (atomic_take && !atomic_commit) atomic_open_reg <= atomic_open_reg + 1'b1;
+      else if (!atomic_take && atomic_commit) atomic_open_reg <= atomic_open_reg - 1'b1;
+    end
+  end
+
+  // Report every accepted WQE to commit
+  always @(posedge clk) begin
+    if (rst) begin
+      trk_valid_reg <= 1'b0;
+    end else begin
+      trk_valid_reg <= dec_accept;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dec_accept) begin
+      trk_slot_reg   <= s_dec_slot;
+      trk_opcode_reg <= s_dec_opcode;
+      trk_blocks_reg <= s_dec_blocks;
+      trk_done_reg   <= dec_done;
+      trk_status_reg <= s_dec_status;
+    end
+  end
+
+  assign trk_valid  = trk_valid_reg;
+  assign trk_slot   = trk_slot_reg;
+  assign trk_opcode = trk_opcode_reg;
+  assign trk_blocks = trk_blocks_reg;
+  assign trk_done   = trk_done_reg;
+  assign trk_status = trk_status_reg;
+
+  // Append queue
+  wire [MR_ASEQ_W-1:0] app_aseq = dec_atomic ? aseq_reg : {MR_ASEQ_W{1'b0}};
+
+  mr_fifo #(
+      .WIDTH (APP_W),
+      .DEPTH (APP_DEPTH),
+      .ADDR_W(APP_ADDR_W)
+  ) u_app_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(dec_dispatch),
+      .s_ready(app_fifo_ready),
+      .s_data({s_dec_slot, s_dec_dest, s_dec_opcode, s_dec_length, dec_epoch, app_aseq}),
+      .m_valid(m_app_valid),
+      .m_ready(m_app_ready),
+      .m_data(app_fifo_data),
+      .count(app_fifo_count)
+  );
+
+  assign {m_app_slot, m_app_peer, m_app_opcode, m_app_length, m_app_epoch, m_app_aseq} = app_fifo_data;
+
+  // Epoch status
+  assign epoch_cur = epoch_cur_reg;
+  assign fence_waiting = next_started;
+  assign form_next_ok = (unformed_cur_reg == {CNT_W{1'b0}});
+
+  assign window_idle = (unretired_cur_reg == {CNT_W{1'b0}}) &&
+      (unretired_next_reg == {CNT_W{1'b0}}) &&
+      (app_fifo_count == {(APP_ADDR_W + 1) {1'b0}}) && !trk_valid_reg;
 
 endmodule
