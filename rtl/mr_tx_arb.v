@@ -62,6 +62,443 @@ module mr_tx_arb #(
     output wire cnt_tx_resp,
     output wire cnt_tx_ack
 );
-`include "mr_defs.vh"
+  `include "mr_defs.vh"
+
+  localparam integer BEAT_BYTES = DATA_W / 8;
+  localparam integer BEAT_LOG2 = $clog2(BEAT_BYTES);
+  localparam integer WIDE = (DATA_W > 512) ? 1 : 0;
+  localparam integer PEER_W = (NUM_PEERS > 1) ? $clog2(NUM_PEERS) : 1;
+  localparam integer BEATS_W = MR_FRAME_BYTES_W + 1 - BEAT_LOG2;
+  localparam integer HDR_DEPTH = 8;
+  localparam integer HDR_ADDR_W = 3;
+  localparam integer HDR_LAST_I = MR_HDR_BYTES - 1;
+  localparam integer BEAT_ROUND_I = BEAT_BYTES - 1;
+  localparam integer IP_EXTRA_I = MR_HDR_BYTES - MR_FH_IP;
+  localparam integer UDP_EXTRA_I = MR_HDR_BYTES - MR_FH_UDP;
+  localparam [HDR_ADDR_W:0] HDR_LIMIT = HDR_DEPTH[HDR_ADDR_W:0];
+  localparam [MR_FRAME_BYTES_W:0] HDR_LAST = HDR_LAST_I[MR_FRAME_BYTES_W:0];
+  localparam [MR_FRAME_BYTES_W:0] BEAT_ROUND = BEAT_ROUND_I[MR_FRAME_BYTES_W:0];
+  localparam [15:0] IP_EXTRA = IP_EXTRA_I[15:0];
+  localparam [15:0] UDP_EXTRA = UDP_EXTRA_I[15:0];
+
+  // Keep the low bits of the frame type
+  localparam [1:0] TYPE_REQ = MR_FT_REQ[1:0];
+  localparam [1:0] TYPE_RESP = MR_FT_RESP[1:0];
+  localparam [1:0] TYPE_ACK = MR_FT_ACK[1:0];
+
+  // Size one header entry. THROTTLE is not stored but read as the first beat
+  // loads, so the flag is as current as possible.
+  localparam integer ENTRY_W = 2 + 8 + 8 + MR_PSN_W + MR_REC_CNT_W + 16 + 16 + 48 + 32 +
+      MR_PSN_W + MR_SACK_W + BEATS_W + BEATS_W + BEAT_LOG2;
+
+  // Select the next whole frame
+  reg  [       NUM_PEERS-1:0] pending_reg;
+  reg  [        HDR_ADDR_W:0] inflight_reg;
+  wire                        ack_any;
+  wire [          PEER_W-1:0] ack_pick;
+  wire [       NUM_PEERS-1:0] ack_onehot_unused;
+  wire                        room = (inflight_reg < HDR_LIMIT);
+  wire                        choose_ack = room && ack_any;
+  wire                        resp_take = s_resp_valid && s_resp_ready;
+  wire                        req_take = s_req_valid && s_req_ready;
+  wire                        accept = choose_ack || resp_take || req_take;
+  reg  [                 1:0] sel_type;
+  reg  [                 7:0] sel_peer;
+  reg  [        MR_PSN_W-1:0] sel_psn;
+  reg  [    MR_REC_CNT_W-1:0] sel_records;
+  reg  [MR_FRAME_BYTES_W-1:0] sel_bytes;
+
+  assign s_resp_ready = room && !ack_any;
+  assign s_req_ready  = room && !ack_any && !s_resp_valid;
+
+  mr_rr_pick #(
+      .N(NUM_PEERS),
+      .INDEX_W(PEER_W)
+  ) u_ack_pick (
+      .clk(clk),
+      .rst(rst),
+      .req(pending_reg),
+      .advance(choose_ack),
+      .grant_valid(ack_any),
+      .grant_index(ack_pick),
+      .grant_onehot(ack_onehot_unused)
+  );
+
+  always @(*) begin
+    if (ack_any) begin
+      sel_type = TYPE_ACK;
+      sel_peer = {{(8 - PEER_W) {1'b0}}, ack_pick};
+      sel_psn = {MR_PSN_W{1'b0}};
+      sel_records = {MR_REC_CNT_W{1'b0}};
+      sel_bytes = {MR_FRAME_BYTES_W{1'b0}};
+    end else if (s_resp_valid) begin
+      sel_type = TYPE_RESP;
+      sel_peer = s_resp_peer;
+      sel_psn = s_resp_psn;
+      sel_records = s_resp_records;
+      sel_bytes = s_resp_bytes;
+    end else begin
+      sel_type = TYPE_REQ;
+      sel_peer = s_req_peer;
+      sel_psn = s_req_psn;
+      sel_records = s_req_records;
+      sel_bytes = s_req_bytes;
+    end
+  end
+
+  // Track pending ACKs. A request in the cycle that a frame to the same peer is
+  // chosen keeps its bit, because that frame may read the window too early.
+  reg [NUM_PEERS-1:0] ack_set;
+  reg [NUM_PEERS-1:0] ack_clear;
+  integer p;
+
+  always @(*) begin
+    for (p = 0; p < NUM_PEERS; p = p + 1) begin
+      ack_set[p]   = ack_req_valid && (ack_req_peer == p[7:0]);
+      ack_clear[p] = accept && (sel_peer == p[7:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pending_reg <= {NUM_PEERS{1'b0}};
+    end else begin
+      pending_reg <= (pending_reg & ~ack_clear) | ack_set;
+    end
+  end
+
+  // Look up the peer table and the receive window
+  reg                        s1_valid_reg;
+  reg [                 1:0] s1_type_reg;
+  reg [                 7:0] s1_peer_reg;
+  reg [        MR_PSN_W-1:0] s1_psn_reg;
+  reg [    MR_REC_CNT_W-1:0] s1_records_reg;
+  reg [MR_FRAME_BYTES_W-1:0] s1_bytes_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s1_valid_reg <= 1'b0;
+      s1_peer_reg  <= 8'd0;
+    end else begin
+      s1_valid_reg <= accept;
+      if (accept) s1_peer_reg <= sel_peer;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      s1_type_reg <= sel_type;
+      s1_psn_reg <= sel_psn;
+      s1_records_reg <= sel_records;
+      s1_bytes_reg <= sel_bytes;
+    end
+  end
+
+  assign peer_addr_index = s1_peer_reg;
+  assign ack_rd_peer = s1_peer_reg;
+
+  // Compute lengths and beat counts
+  wire [MR_FRAME_BYTES_W:0] s1_bytes_ext = {1'b0, s1_bytes_reg};
+  wire [MR_FRAME_BYTES_W:0] s1_last_byte = s1_bytes_ext + HDR_LAST;
+  wire [MR_FRAME_BYTES_W:0] s1_body_round = s1_bytes_ext + BEAT_ROUND;
+  wire [        PEER_W-1:0] s1_peer_index = s1_peer_reg[PEER_W-1:0];
+
+  reg                       s2_valid_reg;
+  reg  [               1:0] s2_type_reg;
+  reg  [               7:0] s2_peer_reg;
+  reg  [               7:0] s2_epoch_reg;
+  reg  [      MR_PSN_W-1:0] s2_psn_reg;
+  reg  [  MR_REC_CNT_W-1:0] s2_records_reg;
+  reg  [              15:0] s2_ip_length_reg;
+  reg  [              15:0] s2_udp_length_reg;
+  reg  [       BEATS_W-1:0] s2_beats_m1_reg;
+  reg  [       BEATS_W-1:0] s2_body_beats_reg;
+  reg  [     BEAT_LOG2-1:0] s2_last_bytes_m1_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_type_reg <= s1_type_reg;
+    s2_peer_reg <= s1_peer_reg;
+    s2_epoch_reg <= peer_epoch[s1_peer_index*8+:8];
+    s2_psn_reg <= s1_psn_reg;
+    s2_records_reg <= s1_records_reg;
+    s2_ip_length_reg <= {{(15 - MR_FRAME_BYTES_W) {1'b0}}, s1_bytes_ext} + IP_EXTRA;
+    s2_udp_length_reg <= {{(15 - MR_FRAME_BYTES_W) {1'b0}}, s1_bytes_ext} + UDP_EXTRA;
+    s2_beats_m1_reg <= s1_last_byte[MR_FRAME_BYTES_W:BEAT_LOG2];
+    s2_body_beats_reg <= s1_body_round[MR_FRAME_BYTES_W:BEAT_LOG2];
+    s2_last_bytes_m1_reg <= s1_last_byte[BEAT_LOG2-1:0];
+  end
+
+  // Queue the fields and start the checksum
+  wire [ENTRY_W-1:0] fld_in = {
+    s2_type_reg,
+    s2_peer_reg,
+    s2_epoch_reg,
+    s2_psn_reg,
+    s2_records_reg,
+    s2_ip_length_reg,
+    s2_udp_length_reg,
+    peer_addr_mac,
+    peer_addr_ip,
+    ack_rd_psn,
+    ack_rd_sack,
+    s2_beats_m1_reg,
+    s2_body_beats_reg,
+    s2_last_bytes_m1_reg
+  };
+  wire [ENTRY_W-1:0] fld_out;
+  wire fld_valid;
+  wire fld_s_ready;
+  wire [HDR_ADDR_W:0] fld_count;
+  wire pop;
+
+  mr_fifo #(
+      .WIDTH (ENTRY_W),
+      .DEPTH (HDR_DEPTH),
+      .ADDR_W(HDR_ADDR_W)
+  ) u_fields (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s2_valid_reg),
+      .s_ready(fld_s_ready),
+      .s_data(fld_in),
+      .m_valid(fld_valid),
+      .m_ready(pop),
+      .m_data(fld_out),
+      .count(fld_count)
+  );
+
+  wire csum_valid;
+  wire [15:0] csum;
+  wire csum_q_valid;
+  wire csum_s_ready;
+  wire [15:0] csum_q;
+  wire [HDR_ADDR_W:0] csum_count;
+
+  mr_ip_csum u_ip_csum (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s2_valid_reg),
+      .s_total_length(s2_ip_length_reg),
+      .s_src_ip(cfg_ip),
+      .s_dst_ip(peer_addr_ip),
+      .m_valid(csum_valid),
+      .m_csum(csum)
+  );
+
+  mr_fifo #(
+      .WIDTH (16),
+      .DEPTH (HDR_DEPTH),
+      .ADDR_W(HDR_ADDR_W)
+  ) u_csums (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(csum_valid),
+      .s_ready(csum_s_ready),
+      .s_data(csum),
+      .m_valid(csum_q_valid),
+      .m_ready(pop),
+      .m_data(csum_q),
+      .count(csum_count)
+  );
+
+  // Count frames accepted and not yet loaded
+  always @(posedge clk) begin
+    if (rst) begin
+      inflight_reg <= {(HDR_ADDR_W + 1) {1'b0}};
+    end else if (accept && !pop) begin
+      inflight_reg <= inflight_reg + 1'b1;
+    end else if (pop && !accept) begin
+      inflight_reg <= inflight_reg - 1'b1;
+    end
+  end
+
+  // Unpack the head frame
+  wire [             1:0] h_type;
+  wire [             7:0] h_peer;
+  wire [             7:0] h_epoch;
+  wire [    MR_PSN_W-1:0] h_psn;
+  wire [MR_REC_CNT_W-1:0] h_records;
+  wire [            15:0] h_ip_length;
+  wire [            15:0] h_udp_length;
+  wire [            47:0] h_mac;
+  wire [            31:0] h_ip;
+  wire [    MR_PSN_W-1:0] h_ack_psn;
+  wire [   MR_SACK_W-1:0] h_sack;
+  wire [     BEATS_W-1:0] h_beats_m1;
+  wire [     BEATS_W-1:0] h_body_beats;
+  wire [   BEAT_LOG2-1:0] h_last_bytes_m1;
+
+  assign {h_type, h_peer, h_epoch, h_psn, h_records, h_ip_length, h_udp_length, h_mac, h_ip,
+          h_ack_psn, h_sack, h_beats_m1, h_body_beats, h_last_bytes_m1} = fld_out;
+
+  // Assemble the header in wire order
+  reg [8*MR_HDR_BYTES-1:0] hdr;
+  integer b;
+  integer k;
+
+  always @(*) begin
+    hdr = {(8 * MR_HDR_BYTES) {1'b0}};
+    for (b = 0; b < 6; b = b + 1) begin
+      hdr[(MR_FH_ETH_DST+b)*8+:8] = h_mac[(5-b)*8+:8];
+      hdr[(MR_FH_ETH_SRC+b)*8+:8] = cfg_mac[(5-b)*8+:8];
+    end
+    hdr[MR_FH_ETH_TYPE*8+:16] = {MR_ETHERTYPE_IPV4[7:0], MR_ETHERTYPE_IPV4[15:8]};
+    hdr[MR_FH_IP*8+:8] = 8'h45;
+    hdr[MR_FH_IP_TOTLEN*8+:16] = {h_ip_length[7:0], h_ip_length[15:8]};
+    hdr[(MR_FH_IP+6)*8+:8] = 8'h40;
+    hdr[(MR_FH_IP+8)*8+:8] = MR_IP_TTL;
+    hdr[(MR_FH_IP+9)*8+:8] = MR_IP_PROTO_UDP;
+    hdr[MR_FH_IP_CSUM*8+:16] = {csum_q[7:0], csum_q[15:8]};
+    for (b = 0; b < 4; b = b + 1) begin
+      hdr[(MR_FH_IP_SRC+b)*8+:8] = cfg_ip[(3-b)*8+:8];
+      hdr[(MR_FH_IP_DST+b)*8+:8] = h_ip[(3-b)*8+:8];
+    end
+    hdr[MR_FH_UDP*8+:16] = {cfg_udp_port[7:0], cfg_udp_port[15:8]};
+    hdr[(MR_FH_UDP+2)*8+:16] = {cfg_udp_port[7:0], cfg_udp_port[15:8]};
+    hdr[MR_FH_UDP_LEN*8+:16] = {h_udp_length[7:0], h_udp_length[15:8]};
+    hdr[MR_FH_VER_TYPE*8+:8] = {MR_TRANSPORT_VERSION, 2'b00, h_type};
+    hdr[MR_FH_FLAGS*8+MR_FH_FLAG_THROTTLE] = throttle;
+    hdr[MR_FH_SRC_NODE*8+:8] = cfg_node_id;
+    hdr[MR_FH_DST_NODE*8+:8] = h_peer;
+    hdr[MR_FH_EPOCH*8+:8] = h_epoch;
+    for (b = 0; b < 3; b = b + 1) begin
+      hdr[(MR_FH_PSN+b)*8+:8] = h_psn[(2-b)*8+:8];
+      hdr[(MR_FH_ACK_PSN+b)*8+:8] = h_ack_psn[(2-b)*8+:8];
+    end
+    for (b = 0; b < 8; b = b + 1) begin
+      hdr[(MR_FH_SACK+b)*8+:8] = h_sack[(7-b)*8+:8];
+    end
+    hdr[MR_FH_RECORDS*8+:8] = {{(8 - MR_REC_CNT_W) {1'b0}}, h_records};
+  end
+
+  // Stream the header and body beats
+  reg [BEATS_W-1:0] beat_reg;
+  reg [BEATS_W-1:0] body_reg;
+  reg out_valid_reg;
+  reg [DATA_W-1:0] out_data_reg;
+  reg [DATA_W/8-1:0] out_keep_reg;
+  reg out_last_reg;
+  reg [1:0] out_type_reg;
+  reg [DATA_W-1:0] beat_data;
+  reg [DATA_W/8-1:0] last_keep;
+
+  wire head_valid = fld_valid && csum_q_valid;
+  wire out_ready = !out_valid_reg || m_axis_tx_tready;
+  wire first_beat = (beat_reg == {BEATS_W{1'b0}});
+  wire last_beat = (beat_reg == h_beats_m1);
+  wire body_left = (body_reg != h_body_beats);
+  wire need_body = body_left && (WIDE != 0 || !first_beat);
+  wire wait_body = need_body || (first_beat && h_body_beats != {BEATS_W{1'b0}});
+  wire from_resp = (h_type == TYPE_RESP);
+  wire from_req = (h_type == TYPE_REQ);
+  wire body_valid = (from_resp && s_resp_body_valid) || (from_req && s_req_body_valid);
+  wire [DATA_W-1:0] body_data = from_resp ? s_resp_body_data : s_req_body_data;
+  wire load = out_ready && head_valid && (!wait_body || body_valid);
+  wire take_body = load && need_body;
+
+  assign pop = load && last_beat;
+  assign s_resp_body_ready = out_ready && head_valid && need_body && from_resp;
+  assign s_req_body_ready = out_ready && head_valid && need_body && from_req;
+
+  always @(*) begin
+    for (k = 0; k < DATA_W / 8; k = k + 1) begin
+      last_keep[k] = (k[BEAT_LOG2-1:0] <= h_last_bytes_m1);
+    end
+  end
+
+  generate
+    if (WIDE != 0) begin : g_wide
+      // Shift the body up by the header and carry its top half
+      reg [511:0] carry_reg;
+      wire [DATA_W-513:0] body_low = need_body ? body_data[DATA_W-513:0] : {(DATA_W - 512) {1'b0}};
+
+      always @(posedge clk) begin
+        if (take_body) carry_reg <= body_data[DATA_W-1:DATA_W-512];
+      end
+
+      always @(*) begin
+        beat_data = first_beat ? {body_low, hdr} : {body_low, carry_reg};
+      end
+    end else begin : g_narrow
+      always @(*) begin
+        beat_data = first_beat ? hdr : body_data;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      beat_reg <= {BEATS_W{1'b0}};
+      body_reg <= {BEATS_W{1'b0}};
+    end else if (load) begin
+      if (last_beat) begin
+        beat_reg <= {BEATS_W{1'b0}};
+        body_reg <= {BEATS_W{1'b0}};
+      end else begin
+        beat_reg <= beat_reg + 1'b1;
+        body_reg <= body_reg + {{(BEATS_W - 1) {1'b0}}, take_body};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_valid_reg <= 1'b0;
+    end else if (load) begin
+      out_valid_reg <= 1'b1;
+    end else if (m_axis_tx_tready) begin
+      out_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      out_data_reg <= beat_data;
+      out_keep_reg <= last_beat ? last_keep : {(DATA_W / 8) {1'b1}};
+      out_last_reg <= last_beat;
+      out_type_reg <= h_type;
+    end
+  end
+
+  assign m_axis_tx_tdata  = out_data_reg;
+  assign m_axis_tx_tkeep  = out_keep_reg;
+  assign m_axis_tx_tvalid = out_valid_reg && !rst;
+  assign m_axis_tx_tlast  = out_last_reg;
+
+  // Count sent frames and report idle
+  reg  cnt_req_reg;
+  reg  cnt_resp_reg;
+  reg  cnt_ack_reg;
+  wire sent = out_valid_reg && m_axis_tx_tready && out_last_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cnt_req_reg  <= 1'b0;
+      cnt_resp_reg <= 1'b0;
+      cnt_ack_reg  <= 1'b0;
+    end else begin
+      cnt_req_reg  <= sent && (out_type_reg == TYPE_REQ);
+      cnt_resp_reg <= sent && (out_type_reg == TYPE_RESP);
+      cnt_ack_reg  <= sent && (out_type_reg == TYPE_ACK);
+    end
+  end
+
+  // Leave body last flags and FIFO status to the assertions
+  wire unused_status = &{1'b0, s_resp_body_last, s_req_body_last, s1_body_round[BEAT_LOG2-1:0],
+      fld_s_ready, fld_count, csum_s_ready, csum_count};
+
+  assign cnt_tx_req = cnt_req_reg;
+  assign cnt_tx_resp = cnt_resp_reg;
+  assign cnt_tx_ack = cnt_ack_reg;
+  assign tx_idle = (pending_reg == {NUM_PEERS{1'b0}}) &&
+      (inflight_reg == {(HDR_ADDR_W + 1) {1'b0}}) && !out_valid_reg;
 
 endmodule
