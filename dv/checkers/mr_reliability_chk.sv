@@ -1,0 +1,149 @@
+// Reliability engine checks
+module mr_reliability_chk #(
+    parameter int NUM_PEERS = 32,
+    parameter int SLOT_W = 10,
+    parameter int OUT_W = 9
+) (
+    input logic clk,
+    input logic rst,
+    input logic dq_valid,
+    input logic desc_wr_en,
+    input logic frm_to_ring,
+    input logic [1:0] dq_state,
+    input logic [1:0] dq_new_state,
+    input logic dq_write,
+    input logic rchk_answer,
+    input logic land_retire,
+    input logic ret_push,
+    input logic ret_push_ready,
+    input logic land_done_valid,
+    input logic land_push_ready,
+    input logic [NUM_PEERS*OUT_W-1:0] out_flat,
+    input logic [NUM_PEERS*OUT_W-1:0] answered_flat,
+    input logic m_walk_valid,
+    input logic m_walk_ready,
+    input logic [SLOT_W-1:0] m_walk_slot,
+    input logic [6:0] m_walk_count,
+    input logic s_walk_valid,
+    input logic s_walk_ready,
+    input logic s_walk_last,
+    input logic m_done_valid,
+    input logic m_done_ready,
+    input logic [SLOT_W-1:0] m_done_slot,
+    input logic [7:0] m_done_status
+);
+
+  localparam logic [1:0] ST_FREE = 2'd0;
+  localparam logic [1:0] ST_OPEN = 2'd1;
+  localparam logic [1:0] ST_ANSWERED = 2'd2;
+  localparam logic [1:0] ST_RETIRED = 2'd3;
+
+  // Descriptor moves: open to answered or retired, answered to retired, retired to free
+  a_state_move :
+  assert property (@(posedge clk) disable iff (rst) dq_write |->
+      (dq_state == ST_OPEN && dq_new_state != ST_OPEN) ||
+      (dq_state == ST_ANSWERED && (dq_new_state == ST_RETIRED || dq_new_state == ST_FREE)) ||
+      (dq_state == ST_RETIRED && dq_new_state == ST_FREE));
+
+  // A retire leaves open or answered, so no frame retires twice
+  a_retire_once :
+  assert property (@(posedge clk) disable iff (rst) (dq_write && !rchk_answer && dq_new_state != ST_FREE)
+      |-> dq_state inside {ST_OPEN, ST_ANSWERED});
+
+  a_one_writer :
+  assert property (@(posedge clk) disable iff (rst) !(frm_to_ring && dq_valid));
+
+  a_retire_room :
+  assert property (@(posedge clk) disable iff (rst) ret_push |-> ret_push_ready);
+
+  a_land_room :
+  assert property (@(posedge clk) disable iff (rst) land_done_valid |-> land_push_ready);
+
+  // Base never passes next and at most 256 frames are outstanding
+  genvar p;
+  generate
+    for (p = 0; p < NUM_PEERS; p = p + 1) begin : g_peer
+      a_out_bound :
+      assert property (@(posedge clk) disable iff (rst) out_flat[p*OUT_W+:OUT_W] <= 256);
+      a_answered_bound :
+      assert property (@(posedge clk) disable iff (rst)
+          answered_flat[p*OUT_W+:OUT_W] <= out_flat[p*OUT_W+:OUT_W]);
+    end
+  endgenerate
+
+  a_land_underflow :
+  assert property (@(posedge clk) disable iff (rst) land_retire |-> dq_state == ST_ANSWERED);
+
+  // Handshake stability
+  a_walk_hold :
+  assert property (@(posedge clk) disable iff (rst) m_walk_valid && !m_walk_ready |=>
+      m_walk_valid && $stable(
+      m_walk_slot
+  ) && $stable(
+      m_walk_count
+  ));
+  a_done_hold :
+  assert property (@(posedge clk) disable iff (rst) m_done_valid && !m_done_ready |=>
+      m_done_valid && $stable(
+      m_done_slot
+  ) && $stable(
+      m_done_status
+  ));
+
+  // Walk length matches the requested count
+  int walk_beats;
+  int walk_expect;
+  always @(posedge clk) begin
+    if (rst) begin
+      walk_beats <= 0;
+    end else begin
+      if (m_walk_valid && m_walk_ready) begin
+        walk_expect <= m_walk_count;
+        walk_beats  <= 0;
+      end
+      if (s_walk_valid && s_walk_ready) begin
+        walk_beats <= walk_beats + 1;
+        if (s_walk_last) begin
+          a_walk_count :
+          assert (walk_beats + 1 == walk_expect)
+          else $error("walk of %0d slots, %0d requested", walk_beats + 1, walk_expect);
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind mr_reliability mr_reliability_chk #(
+    .NUM_PEERS(NUM_PEERS),
+    .SLOT_W(SLOT_W),
+    .OUT_W(OUT_W)
+) u_reliability_chk (
+    .clk(clk),
+    .rst(rst),
+    .dq_valid(dq_valid),
+    .desc_wr_en(desc_wr_en),
+    .frm_to_ring(frm_to_ring),
+    .dq_state(dq_state),
+    .dq_new_state(dq_new_state),
+    .dq_write(dq_write),
+    .rchk_answer(rchk_answer),
+    .land_retire(land_retire),
+    .ret_push(ret_push),
+    .ret_push_ready(ret_push_ready),
+    .land_done_valid(land_done_valid),
+    .land_push_ready(land_push_ready),
+    .out_flat(out_flat),
+    .answered_flat(answered_flat),
+    .m_walk_valid(m_walk_valid),
+    .m_walk_ready(m_walk_ready),
+    .m_walk_slot(m_walk_slot),
+    .m_walk_count(m_walk_count),
+    .s_walk_valid(s_walk_valid),
+    .s_walk_ready(s_walk_ready),
+    .s_walk_last(s_walk_last),
+    .m_done_valid(m_done_valid),
+    .m_done_ready(m_done_ready),
+    .m_done_slot(m_done_slot),
+    .m_done_status(m_done_status)
+);

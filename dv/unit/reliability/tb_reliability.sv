@@ -1,0 +1,633 @@
+// Reliability engine unit test
+`timescale 1ns / 1ps
+module tb_reliability;
+
+  localparam int NUM_PEERS = 4;
+  localparam int SLOT_W = 10;
+  localparam int NUM_SLOTS = 1 << SLOT_W;
+  // Sessions start 8 frames below the PSN wrap
+  localparam logic [23:0] OPEN_PSN = 24'hFFFFF8;
+  localparam int WATCHDOG = 400000;
+
+  localparam logic [7:0] ST_OK = 8'h00;
+  localparam logic [7:0] ST_PEER_DOWN = 8'h10;
+
+  // Model descriptor states
+  localparam int M_OPEN = 1;
+  localparam int M_ANSWERED = 2;
+  localparam int M_RETIRED = 3;
+
+  logic clk = 0;
+  logic rst = 1;
+  always #1 clk = ~clk;
+
+  logic peer_open_valid = 0;
+  logic [7:0] peer_open_index = 0;
+  logic peer_down_valid = 0;
+  logic [7:0] peer_down_index = 0;
+  logic hw_down_valid;
+  logic [7:0] hw_down_index;
+  logic s_frm_valid = 0;
+  logic s_frm_ready;
+  logic [7:0] s_frm_peer = 0;
+  logic [SLOT_W-1:0] s_frm_head_slot = 0;
+  logic [6:0] s_frm_count = 0;
+  logic [6:0] s_frm_resp_records = 0;
+  logic [1:0] s_frm_epoch = 0;
+  logic s_frm_flush = 0;
+  logic [23:0] s_frm_psn;
+  logic [NUM_PEERS-1:0] rel_window_open;
+  logic credit_ret_valid;
+  logic [7:0] credit_ret_peer;
+  logic [6:0] credit_ret_records;
+  logic s_ack_valid = 0;
+  logic s_ack_ready;
+  logic [7:0] s_ack_peer = 0;
+  logic [23:0] s_ack_psn = 0;
+  logic [63:0] s_ack_sack = 0;
+  logic s_rchk_valid = 0;
+  logic s_rchk_ready;
+  logic [7:0] s_rchk_peer = 0;
+  logic [23:0] s_rchk_psn = 0;
+  logic rchk_rvalid;
+  logic rchk_ok;
+  logic land_done_valid = 0;
+  logic [7:0] land_done_peer = 0;
+  logic [23:0] land_done_psn = 0;
+  logic m_walk_valid;
+  logic m_walk_ready;
+  logic [SLOT_W-1:0] m_walk_slot;
+  logic [6:0] m_walk_count;
+  logic s_walk_valid;
+  logic s_walk_ready;
+  logic [SLOT_W-1:0] s_walk_slot;
+  logic s_walk_last;
+  logic m_done_valid;
+  logic m_done_ready;
+  logic [SLOT_W-1:0] m_done_slot;
+  logic [7:0] m_done_status;
+  logic retired_valid;
+  logic [1:0] retired_epoch;
+  logic [6:0] retired_count;
+  logic [NUM_PEERS-1:0] peer_answered_busy;
+  logic rel_idle;
+  logic cnt_bad_ack;
+  logic cnt_dup_resp;
+  logic cnt_stray_resp;
+  logic cnt_retransmit;
+  logic cnt_timeout;
+
+  mr_reliability #(
+      .NUM_PEERS(NUM_PEERS),
+      .SLOT_W(SLOT_W),
+      .OPEN_PSN(OPEN_PSN)
+  ) dut (
+      .clk(clk),
+      .rst(rst),
+      .cfg_rto(24'd1000),
+      .cfg_retry_limit(4'd3),
+      .cfg_credit_max(9'd16),
+      .cfg_credit_period(16'd100),
+      .peer_open_valid(peer_open_valid),
+      .peer_open_index(peer_open_index),
+      .peer_down_valid(peer_down_valid),
+      .peer_down_index(peer_down_index),
+      .hw_down_valid(hw_down_valid),
+      .hw_down_index(hw_down_index),
+      .s_frm_valid(s_frm_valid),
+      .s_frm_ready(s_frm_ready),
+      .s_frm_peer(s_frm_peer),
+      .s_frm_head_slot(s_frm_head_slot),
+      .s_frm_count(s_frm_count),
+      .s_frm_resp_records(s_frm_resp_records),
+      .s_frm_epoch(s_frm_epoch),
+      .s_frm_flush(s_frm_flush),
+      .s_frm_psn(s_frm_psn),
+      .rel_window_open(rel_window_open),
+      .credit_ret_valid(credit_ret_valid),
+      .credit_ret_peer(credit_ret_peer),
+      .credit_ret_records(credit_ret_records),
+      .s_ack_valid(s_ack_valid),
+      .s_ack_ready(s_ack_ready),
+      .s_ack_peer(s_ack_peer),
+      .s_ack_psn(s_ack_psn),
+      .s_ack_sack(s_ack_sack),
+      .s_ack_throttle(1'b0),
+      .s_ack_nak(8'd0),
+      .s_ack_nak_psn(24'd0),
+      .s_rchk_valid(s_rchk_valid),
+      .s_rchk_ready(s_rchk_ready),
+      .s_rchk_peer(s_rchk_peer),
+      .s_rchk_psn(s_rchk_psn),
+      .rchk_rvalid(rchk_rvalid),
+      .rchk_ok(rchk_ok),
+      .land_done_valid(land_done_valid),
+      .land_done_peer(land_done_peer),
+      .land_done_psn(land_done_psn),
+      .m_walk_valid(m_walk_valid),
+      .m_walk_ready(m_walk_ready),
+      .m_walk_slot(m_walk_slot),
+      .m_walk_count(m_walk_count),
+      .s_walk_valid(s_walk_valid),
+      .s_walk_ready(s_walk_ready),
+      .s_walk_slot(s_walk_slot),
+      .s_walk_last(s_walk_last),
+      .m_done_valid(m_done_valid),
+      .m_done_ready(m_done_ready),
+      .m_done_slot(m_done_slot),
+      .m_done_status(m_done_status),
+      .retired_valid(retired_valid),
+      .retired_epoch(retired_epoch),
+      .retired_count(retired_count),
+      .peer_answered_busy(peer_answered_busy),
+      .rel_idle(rel_idle),
+      .cnt_bad_ack(cnt_bad_ack),
+      .cnt_dup_resp(cnt_dup_resp),
+      .cnt_stray_resp(cnt_stray_resp),
+      .cnt_retransmit(cnt_retransmit),
+      .cnt_timeout(cnt_timeout)
+  );
+
+  // Scoreboard state
+  int checks = 0;
+  int errors = 0;
+  int cycle = 0;
+
+  // Model of every peer's ring
+  logic [23:0] m_next[NUM_PEERS];
+  logic [23:0] m_base[NUM_PEERS];
+  int m_state[NUM_PEERS][256];
+  logic m_resp[NUM_PEERS][256];
+  int m_head[NUM_PEERS][256];
+  int m_count[NUM_PEERS][256];
+  int m_records[NUM_PEERS][256];
+  int m_epoch[NUM_PEERS][256];
+
+  // Expected completions by slot
+  int slot_expect[NUM_SLOTS];  // -1 none, else status
+  int slot_busy[NUM_SLOTS];
+  int slot_frame_count[NUM_SLOTS];
+  int slot_done[NUM_SLOTS];
+  int next_slot = 0;
+  int exp_retired_epoch[4];
+  int got_retired_epoch[4];
+  int exp_credit[NUM_PEERS];
+  int got_credit[NUM_PEERS];
+  int exp_bad_ack = 0;
+  int got_bad_ack = 0;
+  int got_dup = 0;
+  int got_stray = 0;
+  int activity = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("check failed at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Cycle count and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG);
+  end
+
+  // Packer walk port model
+  int   walk_left = 0;
+  int   walk_pos = 0;
+  logic walk_busy = 0;
+  logic walk_accept = 0;
+  logic done_accept = 0;
+  always @(posedge clk) begin
+    walk_accept <= ($urandom_range(0, 3) != 0);
+    done_accept <= ($urandom_range(0, 4) != 0);
+  end
+  assign m_walk_ready = !walk_busy && walk_accept;
+  assign s_walk_valid = walk_busy;
+  assign s_walk_slot  = walk_pos[SLOT_W-1:0];
+  assign s_walk_last  = (walk_left == 1);
+  always @(posedge clk) begin
+    if (m_walk_valid && m_walk_ready) begin
+      check(slot_frame_count[m_walk_slot] == m_walk_count, $sformatf(
+            "walk count %0d for head %0d", m_walk_count, m_walk_slot));
+      walk_busy <= 1;
+      walk_pos  <= m_walk_slot;
+      walk_left <= m_walk_count;
+    end else if (s_walk_valid && s_walk_ready) begin
+      walk_pos  <= (walk_pos + 1) % NUM_SLOTS;
+      walk_left <= walk_left - 1;
+      if (walk_left == 1) walk_busy <= 0;
+    end
+  end
+
+  // Commit model
+  assign m_done_ready = done_accept;
+  always @(posedge clk) begin
+    if (m_done_valid && m_done_ready) begin
+      activity++;
+      check(slot_expect[m_done_slot] >= 0, $sformatf("slot %0d done unexpectedly", m_done_slot));
+      check(slot_done[m_done_slot] == 0, $sformatf("slot %0d done twice", m_done_slot));
+      check(
+          m_done_status == slot_expect[m_done_slot][7:0], $sformatf(
+          "slot %0d status %02x expected %02x", m_done_slot, m_done_status, slot_expect[m_done_slot]
+          ));
+      slot_done[m_done_slot] = 1;
+    end
+    if (retired_valid) begin
+      activity++;
+      got_retired_epoch[retired_epoch] += retired_count;
+    end
+    if (credit_ret_valid) got_credit[credit_ret_peer] += credit_ret_records;
+    if (cnt_bad_ack) got_bad_ack++;
+    if (cnt_dup_resp) got_dup++;
+    if (cnt_stray_resp) got_stray++;
+    check(!hw_down_valid && !cnt_retransmit && !cnt_timeout, "retransmission outputs stay low");
+  end
+
+  // Retire one model frame
+  task automatic model_retire(input int peer, input int index, input logic [7:0] status);
+    int s;
+    m_state[peer][index] = M_RETIRED;
+    for (int k = 0; k < m_count[peer][index]; k++) begin
+      s = (m_head[peer][index] + k) % NUM_SLOTS;
+      slot_expect[s] = status;
+    end
+    exp_retired_epoch[m_epoch[peer][index]] += m_count[peer][index];
+    exp_credit[peer] += m_records[peer][index];
+  endtask
+
+  // Advance the model base over retired frames
+  task automatic model_advance(input int peer);
+    while (m_base[peer] != m_next[peer] && m_state[peer][m_base[peer][7:0]] == M_RETIRED) begin
+      m_state[peer][m_base[peer][7:0]] = 0;
+      m_base[peer] = m_base[peer] + 1;
+    end
+  endtask
+
+  function automatic logic [23:0] outstanding(input int peer);
+    return m_next[peer] - m_base[peer];
+  endfunction
+
+  function automatic bit in_window(input int peer, input logic [23:0] psn);
+    logic [23:0] d = psn - m_base[peer];
+    logic [23:0] n = m_next[peer] - m_base[peer];
+    return d < n;
+  endfunction
+
+  // Wait until the engine has been quiet for a while
+  task automatic settle();
+    int quiet = 0;
+    while (quiet < 24) begin
+      int seen = activity;
+      @(posedge clk);
+      if (activity == seen && s_ack_ready && !m_walk_valid && !s_walk_valid) quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  // Compare completions with the model
+  task automatic compare_all(input string where);
+    int missing = 0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (slot_expect[s] >= 0 && !slot_done[s]) missing++;
+    end
+    check(missing == 0, $sformatf("%s: %0d slots not completed", where, missing));
+    for (int e = 0; e < 4; e++) begin
+      check(exp_retired_epoch[e] == got_retired_epoch[e], $sformatf(
+            "%s: epoch %0d retired %0d expected %0d",
+            where,
+            e,
+            got_retired_epoch[e],
+            exp_retired_epoch[e]
+            ));
+    end
+    for (int p = 0; p < NUM_PEERS; p++) begin
+      check(exp_credit[p] == got_credit[p], $sformatf(
+            "%s: peer %0d credit %0d expected %0d", where, p, got_credit[p], exp_credit[p]));
+      check(rel_window_open[p] == (outstanding(p) < 255), $sformatf(
+            "%s: peer %0d window flag", where, p));
+    end
+    check(exp_bad_ack == got_bad_ack, $sformatf(
+          "%s: bad ACKs %0d expected %0d", where, got_bad_ack, exp_bad_ack));
+  endtask
+
+  // Frame from the packer
+  task automatic send_frame(input int peer, input int count, input int records, input bit flush,
+                            input bit peer_is_down = 0);
+    int head = next_slot;
+    int index;
+    for (int k = 0; k < count; k++) begin
+      int s = (head + k) % NUM_SLOTS;
+      check(slot_busy[s] == 0, "test slot allocator reused a busy slot");
+      slot_busy[s]   = 1;
+      slot_expect[s] = -1;
+      slot_done[s]   = 0;
+    end
+    slot_frame_count[head] = count;
+    next_slot = (next_slot + count) % NUM_SLOTS;
+    s_frm_valid <= 1;
+    s_frm_peer <= peer[7:0];
+    s_frm_head_slot <= head[SLOT_W-1:0];
+    s_frm_count <= count[6:0];
+    s_frm_resp_records <= records[6:0];
+    s_frm_epoch <= 2'($urandom_range(0, 3));
+    s_frm_flush <= flush;
+    if (flush || peer_is_down) begin
+      for (int k = 0; k < count; k++) slot_expect[(head+k)%NUM_SLOTS] = ST_PEER_DOWN;
+    end
+    @(posedge clk);
+    while (!s_frm_ready) @(posedge clk);
+    s_frm_valid <= 0;
+    if (flush || peer_is_down) begin
+      exp_retired_epoch[s_frm_epoch] += count;
+      exp_credit[peer] += records;
+    end else begin
+      check(s_frm_psn == m_next[peer], $sformatf(
+            "frame PSN %06x expected %06x", s_frm_psn, m_next[peer]));
+      index = m_next[peer][7:0];
+      m_state[peer][index] = M_OPEN;
+      m_resp[peer][index] = (records != 0);
+      m_head[peer][index] = head;
+      m_count[peer][index] = count;
+      m_records[peer][index] = records;
+      m_epoch[peer][index] = s_frm_epoch;
+      m_next[peer] = m_next[peer] + 1;
+    end
+  endtask
+
+  // ACK fields from the parser
+  task automatic send_ack(input int peer, input logic [23:0] psn, input logic [63:0] sack);
+    logic [23:0] d = psn - m_base[peer];
+    logic [23:0] n = m_next[peer] - m_base[peer];
+    s_ack_valid <= 1;
+    s_ack_peer  <= peer[7:0];
+    s_ack_psn   <= psn;
+    s_ack_sack  <= sack;
+    @(posedge clk);
+    while (!s_ack_ready) @(posedge clk);
+    s_ack_valid <= 0;
+    if (d > n) begin
+      exp_bad_ack++;
+    end else begin
+      for (logic [23:0] q = m_base[peer]; q != psn; q++) begin
+        if (m_state[peer][q[7:0]] == M_OPEN && !m_resp[peer][q[7:0]])
+          model_retire(peer, q[7:0], ST_OK);
+      end
+      for (int i = 0; i < 64; i++) begin
+        logic [23:0] q = psn + 1 + i;
+        if (sack[i] && in_window(
+                peer, q
+            ) && m_state[peer][q[7:0]] == M_OPEN && !m_resp[peer][q[7:0]])
+          model_retire(peer, q[7:0], ST_OK);
+      end
+    end
+    settle();
+    model_advance(peer);
+  endtask
+
+  // RESP check from the parser
+  task automatic resp_check(input int peer, input logic [23:0] psn);
+    int exp_result;  // 0 ok, 1 dup, 2 stray
+    int dup0 = got_dup;
+    int stray0 = got_stray;
+    int index = psn[7:0];
+    if (in_window(peer, psn) && m_state[peer][index] == M_OPEN && m_resp[peer][index])
+      exp_result = 0;
+    else if (in_window(
+            peer, psn
+        ) && (m_state[peer][index] == M_ANSWERED || m_state[peer][index] == M_RETIRED))
+      exp_result = 1;
+    else exp_result = 2;
+    s_rchk_valid <= 1;
+    s_rchk_peer  <= peer[7:0];
+    s_rchk_psn   <= psn;
+    @(posedge clk);
+    while (!s_rchk_ready) @(posedge clk);
+    s_rchk_valid <= 0;
+    while (!rchk_rvalid) @(posedge clk);
+    check(rchk_ok == (exp_result == 0), $sformatf(
+          "RESP check of %06x ok=%0d expected %0d", psn, rchk_ok, exp_result));
+    @(posedge clk);
+    check((got_dup - dup0) == (exp_result == 1), $sformatf("dup count for %06x", psn));
+    check((got_stray - stray0) == (exp_result == 2), $sformatf("stray count for %06x", psn));
+    if (exp_result == 0) m_state[peer][index] = M_ANSWERED;
+    check(peer_answered_busy[peer] == (exp_result == 0 || peer_has_answered(peer)),
+          "answered busy flag");
+  endtask
+
+  function automatic bit peer_has_answered(input int peer);
+    for (int i = 0; i < 256; i++) if (m_state[peer][i] == M_ANSWERED) return 1;
+    return 0;
+  endfunction
+
+  // RESP landed
+  task automatic land(input int peer, input logic [23:0] psn);
+    land_done_valid <= 1;
+    land_done_peer  <= peer[7:0];
+    land_done_psn   <= psn;
+    @(posedge clk);
+    land_done_valid <= 0;
+    if (m_state[peer][psn[7:0]] == M_ANSWERED && in_window(peer, psn))
+      model_retire(peer, psn[7:0], ST_OK);
+    settle();
+    model_advance(peer);
+  endtask
+
+  task automatic peer_down(input int peer);
+    peer_down_valid <= 1;
+    peer_down_index <= peer[7:0];
+    @(posedge clk);
+    peer_down_valid <= 0;
+    for (logic [23:0] q = m_base[peer]; q != m_next[peer]; q++) begin
+      if (m_state[peer][q[7:0]] == M_OPEN) model_retire(peer, q[7:0], ST_PEER_DOWN);
+    end
+    settle();
+    model_advance(peer);
+  endtask
+
+  task automatic peer_open(input int peer);
+    peer_open_valid <= 1;
+    peer_open_index <= peer[7:0];
+    @(posedge clk);
+    peer_open_valid <= 0;
+    m_next[peer] = OPEN_PSN;
+    m_base[peer] = OPEN_PSN;
+    for (int i = 0; i < 256; i++) m_state[peer][i] = 0;
+    @(posedge clk);
+  endtask
+
+  // Free slots of completed frames for reuse
+  task automatic release_slots();
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (slot_busy[s] && slot_expect[s] >= 0 && slot_done[s]) slot_busy[s] = 0;
+    end
+  endtask
+
+  // Pick a random outstanding PSN of a peer
+  function automatic logic [23:0] pick_psn(input int peer);
+    logic [23:0] n = m_next[peer] - m_base[peer];
+    if (n == 0) return m_base[peer];
+    return m_base[peer] + $urandom_range(0, n - 1);
+  endfunction
+
+  initial begin
+    logic [23:0] answered_psn;
+    logic [23:0] answered_psn2;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_expect[s] = -1;
+      slot_busy[s] = 0;
+      slot_done[s] = 0;
+      slot_frame_count[s] = 0;
+    end
+    for (int p = 0; p < NUM_PEERS; p++) begin
+      m_next[p] = OPEN_PSN;
+      m_base[p] = OPEN_PSN;
+      exp_credit[p] = 0;
+      got_credit[p] = 0;
+      for (int i = 0; i < 256; i++) m_state[p][i] = 0;
+    end
+    for (int e = 0; e < 4; e++) begin
+      exp_retired_epoch[e] = 0;
+      got_retired_epoch[e] = 0;
+    end
+    repeat (5) @(posedge clk);
+    rst <= 0;
+    repeat (3) @(posedge clk);
+    for (int p = 0; p < NUM_PEERS; p++) peer_open(p);
+
+    // Cumulative ACK across the PSN wrap
+    $display("tb_reliability: cumulative ACKs across the wrap");
+    for (int k = 0; k < 12; k++) send_frame(0, 1 + (k % 3), (k == 5) ? 2 : 0, 0);
+    send_ack(0, OPEN_PSN + 4, 64'd0);
+    send_ack(0, OPEN_PSN + 10, 64'd0);
+    compare_all("cumulative");
+    check(m_base[0] == OPEN_PSN + 5, "base waits at the frame with responses");
+
+    // Duplicate ACK and repeated SACK bits
+    $display("tb_reliability: duplicate ACK and SACK bits");
+    send_ack(0, OPEN_PSN + 10, 64'd0);
+    for (int k = 0; k < 6; k++) send_frame(0, 1, 0, 0);
+    send_ack(0, OPEN_PSN + 10, 64'b1010_0101);
+    send_ack(0, OPEN_PSN + 10, 64'b1010_0101);
+    send_ack(0, OPEN_PSN + 10, {1'b1, 63'd0} | 64'b1111_1111);
+    compare_all("sack");
+
+    // ACKs outside the window
+    $display("tb_reliability: ACKs outside the window");
+    send_ack(0, m_next[0] + 1, 64'hFFFF_FFFF_FFFF_FFFF);
+    send_ack(0, m_next[0] + 24'h800000, 64'd1);
+    send_ack(0, OPEN_PSN + 2, 64'hFF);
+    send_ack(0, OPEN_PSN, 64'd0);
+    compare_all("bad ack");
+    check(exp_bad_ack == 4, "four ACKs counted bad");
+
+    // RESP checks and landing
+    $display("tb_reliability: RESP check and landing");
+    resp_check(0, OPEN_PSN + 5);
+    resp_check(0, OPEN_PSN + 5);
+    resp_check(0, OPEN_PSN + 12);
+    resp_check(0, OPEN_PSN + 1);
+    resp_check(0, m_next[0]);
+    resp_check(0, m_next[0] + 100);
+    land(0, OPEN_PSN + 5);
+    resp_check(0, OPEN_PSN + 5);
+    send_ack(0, m_next[0], 64'd0);
+    compare_all("resp");
+    check(m_base[0] == m_next[0], "peer 0 drained");
+
+    // Peer down with open and answered frames, then flush frames
+    $display("tb_reliability: peer down and flush frames");
+    for (int k = 0; k < 8; k++) send_frame(1, 2, (k % 2) ? 1 : 0, 0);
+    resp_check(1, m_base[1] + 1);
+    resp_check(1, m_base[1] + 5);
+    answered_psn  = m_base[1] + 1;
+    answered_psn2 = m_base[1] + 5;
+    peer_down(1);
+    compare_all("down");
+    check(peer_answered_busy[1], "answered frames keep the peer busy");
+    send_frame(1, 3, 1, 1);
+    send_frame(1, 2, 0, 1);
+    send_frame(1, 1, 0, 0, 1);
+    settle();
+    land(1, answered_psn);
+    land(1, answered_psn2);
+    land(1, answered_psn2);
+    compare_all("flush");
+    check(!peer_answered_busy[1], "peer 1 quiet after landing");
+    check(m_base[1] == m_next[1], "peer 1 drained");
+    peer_open(1);
+    release_slots();
+
+    // Window full
+    $display("tb_reliability: window of 255 frames");
+    for (int k = 0; k < 255; k++) send_frame(2, 1, 0, 0);
+    settle();
+    check(!rel_window_open[2], "window closes at 255 frames");
+    send_ack(2, m_next[2] - 200, 64'd0);
+    compare_all("window");
+    send_ack(2, m_next[2], 64'd0);
+    compare_all("window drained");
+    release_slots();
+
+    // Random traffic on every peer
+    $display("tb_reliability: random traffic");
+    for (int op = 0; op < 1500; op++) begin
+      int p = $urandom_range(0, NUM_PEERS - 1);
+      int kind = $urandom_range(0, 9);
+      if (op % 250 == 0) $display("tb_reliability: random op %0d, %0d checks", op, checks);
+      if (kind < 4) begin
+        if (outstanding(p) < 40)
+          send_frame(p, $urandom_range(1, 3), ($urandom_range(0, 2) == 0) ? $urandom_range(1, 4
+                     ) : 0, 0);
+      end else if (kind < 6) begin
+        logic [23:0] a = m_base[p] + $urandom_range(0, 6) - 2;
+        if ($urandom_range(0, 3) == 0) a = m_next[p] + $urandom_range(0, 3);
+        send_ack(p, a, {$urandom, $urandom} & {$urandom, $urandom});
+      end else if (kind < 8) begin
+        resp_check(p, pick_psn(p) + (($urandom_range(0, 5) == 0) ? 24'd300 : 24'd0));
+      end else if (kind < 9) begin
+        for (int i = 0; i < 256; i++) begin
+          if (m_state[p][i] == M_ANSWERED) begin
+            logic [23:0] q = m_base[p] + ((i - m_base[p][7:0]) & 8'hFF);
+            land(p, q);
+            break;
+          end
+        end
+      end else if ($urandom_range(0, 20) == 0) begin
+        peer_down(p);
+        for (int i = 0; i < 256; i++) begin
+          if (m_state[p][i] == M_ANSWERED) land(p, m_base[p] + ((i - m_base[p][7:0]) & 8'hFF));
+        end
+        peer_open(p);
+      end
+      release_slots();
+    end
+
+    // Drain everything
+    for (int p = 0; p < NUM_PEERS; p++) begin
+      for (int i = 0; i < 256; i++) begin
+        if (m_state[p][i] == M_ANSWERED) land(p, m_base[p] + ((i - m_base[p][7:0]) & 8'hFF));
+      end
+      for (int i = 0; i < 256; i++) begin
+        if (m_state[p][i] == M_OPEN && m_resp[p][i]) begin
+          logic [23:0] q = m_base[p] + ((i - m_base[p][7:0]) & 8'hFF);
+          resp_check(p, q);
+          land(p, q);
+        end
+      end
+      send_ack(p, m_next[p], 64'd0);
+    end
+    settle();
+    compare_all("final");
+    // The base advance runs after the last completion, so allow it time
+    for (int k = 0; k < 2000 && !rel_idle; k++) @(posedge clk);
+    check(rel_idle, "idle at the end");
+    $display("tb_reliability: %0d checks, %0d errors, %0d dup, %0d stray, %0d bad ACKs", checks,
+             errors, got_dup, got_stray, got_bad_ack);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $error("TEST FAILED");
+    $finish;
+  end
+
+endmodule
