@@ -28,11 +28,266 @@ module mr_rx_window #(
 
     output wire [NUM_PEERS-1:0] src_busy
 );
-`include "mr_defs.vh"
+  `include "mr_defs.vh"
 
-localparam [1:0] MR_CLS_ACCEPT = 2'd0;
-localparam [1:0] MR_CLS_EXECUTING = 2'd1;
-localparam [1:0] MR_CLS_DUPLICATE = 2'd2;
-localparam [1:0] MR_CLS_OUT_OF_WINDOW = 2'd3;
+  localparam [1:0] MR_CLS_ACCEPT = 2'd0;
+  localparam [1:0] MR_CLS_EXECUTING = 2'd1;
+  localparam [1:0] MR_CLS_DUPLICATE = 2'd2;
+  localparam [1:0] MR_CLS_OUT_OF_WINDOW = 2'd3;
+
+  localparam integer SRC_W = (NUM_PEERS > 1) ? $clog2(NUM_PEERS) : 1;
+  localparam integer WIN = MR_RX_WINDOW;
+  localparam integer IDX_W = 8;
+  localparam integer BUSY_W = IDX_W + 1;
+  localparam integer ADV_STEP = 4;
+
+  // Hold the window state
+  reg [NUM_PEERS*MR_PSN_W-1:0] ack_psn_reg;
+  reg [NUM_PEERS*MR_PSN_W-1:0] ack_psn_next;
+  reg [NUM_PEERS*WIN-1:0] rcv_reg;
+  reg [NUM_PEERS*WIN-1:0] rcv_next;
+  reg [NUM_PEERS*WIN-1:0] cpl_reg;
+  reg [NUM_PEERS*WIN-1:0] cpl_next;
+  reg [NUM_PEERS*BUSY_W-1:0] busy_reg;
+  reg [NUM_PEERS*BUSY_W-1:0] busy_next;
+  reg [NUM_PEERS-1:0] dirty_reg;
+  reg [NUM_PEERS-1:0] dirty_next;
+
+  wire [SRC_W-1:0] open_src = peer_open_index[SRC_W-1:0];
+  wire [SRC_W-1:0] cmp_idx_src = cmp_src[SRC_W-1:0];
+  wire [IDX_W-1:0] cmp_idx = cmp_psn[IDX_W-1:0];
+
+
+  // Read the source state
+  reg p1_valid_reg;
+  reg [SRC_W-1:0] p1_src_reg;
+  reg [IDX_W-1:0] p1_idx_reg;
+  reg [MR_PSN_W-IDX_W-1:0] p1_dist_hi_reg;
+  reg p1_rcv_reg;
+  reg p1_cpl_reg;
+
+  wire [SRC_W-1:0] cls_src = s_cls_src[SRC_W-1:0];
+  wire [IDX_W-1:0] cls_idx = s_cls_psn[IDX_W-1:0];
+  wire [MR_PSN_W-1:0] cls_ack = ack_psn_reg[cls_src*MR_PSN_W+:MR_PSN_W];
+  wire cls_rcv_raw = rcv_reg[{cls_src, cls_idx}];
+  wire cls_cpl_raw = cpl_reg[{cls_src, cls_idx}];
+  wire [MR_PSN_W-1:0] cls_dist = s_cls_psn - cls_ack;
+
+  // Mark source bits above the peer count unused
+  wire unused_bits = ^{peer_open_index[7:SRC_W], s_cls_src[7:SRC_W], cmp_src[7:SRC_W],
+      cmp_psn[MR_PSN_W-1:IDX_W], ack_rd_peer[7:SRC_W], cls_dist[IDX_W-1:0]};
+
+  // Classify and set the received bit
+  wire p1_in_window = (p1_dist_hi_reg == 0);
+  wire p1_behind = &p1_dist_hi_reg;
+  wire p1_open_hit = peer_open_valid && (open_src == p1_src_reg);
+  wire p1_accept = p1_valid_reg && p1_in_window && !p1_cpl_reg && !p1_rcv_reg;
+  reg [1:0] p1_result;
+
+  always @* begin
+    if (p1_in_window) begin
+      if (p1_cpl_reg) p1_result = MR_CLS_DUPLICATE;
+      else if (p1_rcv_reg) p1_result = MR_CLS_EXECUTING;
+      else p1_result = MR_CLS_ACCEPT;
+    end else if (p1_behind) begin
+      p1_result = MR_CLS_DUPLICATE;
+    end else begin
+      p1_result = MR_CLS_OUT_OF_WINDOW;
+    end
+  end
+
+  // Forward an accept still in stage 2 to a request of the same PSN slot
+  wire cls_fwd = p1_accept && !p1_open_hit && (p1_src_reg == cls_src) && (p1_idx_reg == cls_idx);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      p1_valid_reg <= 1'b0;
+    end else begin
+      p1_valid_reg <= s_cls_valid;
+    end
+    p1_src_reg <= cls_src;
+    p1_idx_reg <= cls_idx;
+    p1_dist_hi_reg <= cls_dist[MR_PSN_W-1:IDX_W];
+    p1_rcv_reg <= cls_rcv_raw || cls_fwd;
+    p1_cpl_reg <= cls_cpl_raw;
+  end
+
+  reg       cls_rvalid_reg;
+  reg [1:0] cls_result_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cls_rvalid_reg <= 1'b0;
+    end else begin
+      cls_rvalid_reg <= p1_valid_reg;
+    end
+    cls_result_reg <= p1_result;
+  end
+
+  assign s_cls_ready = 1'b1;
+  assign cls_rvalid  = cls_rvalid_reg;
+  assign cls_result  = cls_result_reg;
+
+  // Pick a source to advance that is not already in flight
+  reg                     adv_r_valid_reg;
+  reg     [    SRC_W-1:0] adv_r_src_reg;
+  reg                     adv_w_valid_reg;
+  reg     [    SRC_W-1:0] adv_w_src_reg;
+  reg     [ MR_PSN_W-1:0] adv_w_ack_reg;
+  reg     [ ADV_STEP-1:0] adv_w_run_reg;
+
+  reg     [NUM_PEERS-1:0] pick_mask;
+  reg                     pick_valid;
+  reg     [    SRC_W-1:0] pick_src;
+  integer                 p;
+
+  always @* begin
+    pick_mask = dirty_reg;
+    if (adv_r_valid_reg) pick_mask[adv_r_src_reg] = 1'b0;
+    if (adv_w_valid_reg) pick_mask[adv_w_src_reg] = 1'b0;
+    pick_valid = 1'b0;
+    pick_src   = {SRC_W{1'b0}};
+    for (p = NUM_PEERS - 1; p >= 0; p = p - 1) begin
+      if (pick_mask[p]) begin
+        pick_valid = 1'b1;
+        pick_src   = p[SRC_W-1:0];
+      end
+    end
+  end
+
+  // Read the ACK PSN and the completed bits from it
+  wire [MR_PSN_W-1:0] adv_r_ack = ack_psn_reg[adv_r_src_reg*MR_PSN_W+:MR_PSN_W];
+  reg [ADV_STEP-1:0] adv_r_run;
+  integer j;
+
+  always @* begin
+    for (j = 0; j < ADV_STEP; j = j + 1) begin
+      adv_r_run[j] = cpl_reg[{adv_r_src_reg, adv_r_ack[IDX_W-1:0]+j[IDX_W-1:0]}];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      adv_r_valid_reg <= 1'b0;
+      adv_w_valid_reg <= 1'b0;
+    end else begin
+      adv_r_valid_reg <= pick_valid && !(peer_open_valid && open_src == pick_src);
+      adv_w_valid_reg <= adv_r_valid_reg && !(peer_open_valid && open_src == adv_r_src_reg);
+    end
+    adv_r_src_reg <= pick_src;
+    adv_w_src_reg <= adv_r_src_reg;
+    adv_w_ack_reg <= adv_r_ack;
+    adv_w_run_reg <= adv_r_run;
+  end
+
+  // Measure the completed run
+  reg [2:0] adv_step;
+  always @* begin
+    if (!adv_w_run_reg[0]) adv_step = 3'd0;
+    else if (!adv_w_run_reg[1]) adv_step = 3'd1;
+    else if (!adv_w_run_reg[2]) adv_step = 3'd2;
+    else if (!adv_w_run_reg[3]) adv_step = 3'd3;
+    else adv_step = 3'd4;
+  end
+
+  wire adv_write = adv_w_valid_reg && !(peer_open_valid && open_src == adv_w_src_reg);
+  wire [MR_PSN_W-1:0] adv_new_ack = adv_w_ack_reg + {{(MR_PSN_W - 3) {1'b0}}, adv_step};
+
+  // Apply advance, accept, completion and open, in that order
+  reg [IDX_W-1:0] clr_idx;
+  integer k;
+  integer q;
+  always @* begin
+    clr_idx = {IDX_W{1'b0}};
+    ack_psn_next = ack_psn_reg;
+    rcv_next = rcv_reg;
+    cpl_next = cpl_reg;
+    busy_next = busy_reg;
+    dirty_next = dirty_reg;
+
+    if (pick_valid) dirty_next[pick_src] = 1'b0;
+
+    if (adv_write) begin
+      ack_psn_next[adv_w_src_reg*MR_PSN_W+:MR_PSN_W] = adv_new_ack;
+      for (k = 0; k < ADV_STEP; k = k + 1) begin
+        clr_idx = adv_w_ack_reg[IDX_W-1:0] + k[IDX_W-1:0];
+        if (k < adv_step) begin
+          rcv_next[{adv_w_src_reg, clr_idx}] = 1'b0;
+          cpl_next[{adv_w_src_reg, clr_idx}] = 1'b0;
+        end
+      end
+      if (adv_step == ADV_STEP[2:0]) dirty_next[adv_w_src_reg] = 1'b1;
+    end
+
+    if (p1_accept && !p1_open_hit) begin
+      rcv_next[{p1_src_reg, p1_idx_reg}] = 1'b1;
+    end
+
+    if (cmp_valid) begin
+      cpl_next[{cmp_idx_src, cmp_idx}] = 1'b1;
+      dirty_next[cmp_idx_src] = 1'b1;
+    end
+
+    for (q = 0; q < NUM_PEERS; q = q + 1) begin
+      busy_next[q*BUSY_W+:BUSY_W] = busy_reg[q*BUSY_W+:BUSY_W]
+          + {{(BUSY_W - 1) {1'b0}}, (p1_accept && !p1_open_hit && p1_src_reg == q[SRC_W-1:0])}
+          - {{(BUSY_W - 1) {1'b0}}, (cmp_valid && cmp_idx_src == q[SRC_W-1:0])};
+    end
+
+    if (peer_open_valid) begin
+      ack_psn_next[open_src*MR_PSN_W+:MR_PSN_W] = {MR_PSN_W{1'b0}};
+      rcv_next[open_src*WIN+:WIN] = {WIN{1'b0}};
+      cpl_next[open_src*WIN+:WIN] = {WIN{1'b0}};
+      busy_next[open_src*BUSY_W+:BUSY_W] = {BUSY_W{1'b0}};
+      dirty_next[open_src] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ack_psn_reg <= {(NUM_PEERS * MR_PSN_W) {1'b0}};
+      rcv_reg <= {(NUM_PEERS * WIN) {1'b0}};
+      cpl_reg <= {(NUM_PEERS * WIN) {1'b0}};
+      busy_reg <= {(NUM_PEERS * BUSY_W) {1'b0}};
+      dirty_reg <= {NUM_PEERS{1'b0}};
+    end else begin
+      ack_psn_reg <= ack_psn_next;
+      rcv_reg <= rcv_next;
+      cpl_reg <= cpl_next;
+      busy_reg <= busy_next;
+      dirty_reg <= dirty_next;
+    end
+  end
+
+  // Read the ACK state
+  wire [ SRC_W-1:0] rd_src = ack_rd_peer[SRC_W-1:0];
+  wire [MR_PSN_W-1:0] rd_ack = ack_psn_reg[rd_src*MR_PSN_W+:MR_PSN_W];
+  wire [   WIN-1:0] rd_cpl = cpl_reg[rd_src*WIN+:WIN];
+  wire [ IDX_W-1:0] rd_base = rd_ack[IDX_W-1:0] + 1'b1;
+  reg  [MR_SACK_W-1:0] rd_sack;
+  integer m;
+  always @* begin
+    for (m = 0; m < MR_SACK_W; m = m + 1) begin
+      rd_sack[m] = rd_cpl[rd_base+m[IDX_W-1:0]];
+    end
+  end
+
+  reg [ MR_PSN_W-1:0] ack_rd_psn_reg;
+  reg [MR_SACK_W-1:0] ack_rd_sack_reg;
+
+  always @(posedge clk) begin
+    ack_rd_psn_reg  <= rd_ack;
+    ack_rd_sack_reg <= rd_sack;
+  end
+
+  assign ack_rd_psn  = ack_rd_psn_reg;
+  assign ack_rd_sack = ack_rd_sack_reg;
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_PEERS; g = g + 1) begin : g_busy
+      assign src_busy[g] = (busy_reg[g*BUSY_W+:BUSY_W] != {BUSY_W{1'b0}});
+    end
+  endgenerate
 
 endmodule

@@ -1,0 +1,99 @@
+// Receive window checks
+module mr_rx_window_chk #(
+    parameter int NUM_PEERS = 32
+) (
+    input logic clk,
+    input logic rst,
+    input logic peer_open_valid,
+    input logic [7:0] peer_open_index,
+    input logic s_cls_valid,
+    input logic s_cls_ready,
+    input logic cls_rvalid,
+    input logic cmp_valid,
+    input logic [7:0] cmp_src,
+    input logic [23:0] cmp_psn,
+    input logic [NUM_PEERS*24-1:0] ack_psn_reg,
+    input logic [NUM_PEERS*256-1:0] rcv_reg,
+    input logic [NUM_PEERS*256-1:0] cpl_reg,
+    input logic p1_accept,
+    input logic p1_open_hit,
+    input logic [$clog2(NUM_PEERS)-1:0] p1_src_reg,
+    input logic [7:0] p1_idx_reg,
+    input logic adv_write,
+    input logic [$clog2(NUM_PEERS)-1:0] adv_w_src_reg,
+    input logic [23:0] adv_w_ack_reg,
+    input logic [2:0] adv_step
+);
+
+  localparam int SRC_W = $clog2(NUM_PEERS);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  function automatic bit run_completed(logic [NUM_PEERS*256-1:0] cpl, int src, logic [23:0] ack,
+                                       int step);
+    for (int i = 0; i < step; i++) begin
+      if (!cpl[src*256+((ack+i)%256)]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Classification answers exactly two cycles after the request
+  a_cls_latency :
+  assert property (s_cls_valid && s_cls_ready |-> ##2 cls_rvalid);
+  a_cls_no_extra :
+  assert property (cls_rvalid |-> $past(s_cls_valid && s_cls_ready, 2));
+
+  // A PSN is accepted only while its received bit is clear
+  a_accept_once :
+  assert property (p1_accept && !p1_open_hit |-> !rcv_reg[{p1_src_reg, p1_idx_reg}]);
+
+  // The ACK PSN passes completed PSNs only, at most four a cycle
+  a_advance_completed :
+  assert property (adv_write |-> run_completed(cpl_reg, adv_w_src_reg, adv_w_ack_reg, adv_step));
+  a_advance_from_current :
+  assert property (adv_write |-> ack_psn_reg[adv_w_src_reg*24+:24] == adv_w_ack_reg);
+
+  // A completion names a received, uncompleted PSN
+  a_cmp_received :
+  assert property (cmp_valid && !(peer_open_valid && peer_open_index == cmp_src) |->
+      rcv_reg[{cmp_src[SRC_W-1:0], cmp_psn[7:0]}] && !cpl_reg[{cmp_src[SRC_W-1:0], cmp_psn[7:0]}]);
+
+  // The ACK PSN of a source moves only by an advance or an open
+  for (genvar s = 0; s < NUM_PEERS; s++) begin : g_src
+    a_ack_moves :
+    assert property (ack_psn_reg[s*24+:24] != $past(
+        ack_psn_reg[s*24+:24]
+    ) |-> $past(
+        (adv_write && adv_w_src_reg == s) || (peer_open_valid && peer_open_index == s)
+    ));
+  end
+
+endmodule
+
+bind mr_rx_window mr_rx_window_chk #(
+    .NUM_PEERS(NUM_PEERS)
+) u_mr_rx_window_chk (
+    .clk(clk),
+    .rst(rst),
+    .peer_open_valid(peer_open_valid),
+    .peer_open_index(peer_open_index),
+    .s_cls_valid(s_cls_valid),
+    .s_cls_ready(s_cls_ready),
+    .cls_rvalid(cls_rvalid),
+    .cmp_valid(cmp_valid),
+    .cmp_src(cmp_src),
+    .cmp_psn(cmp_psn),
+    .ack_psn_reg(ack_psn_reg),
+    .rcv_reg(rcv_reg),
+    .cpl_reg(cpl_reg),
+    .p1_accept(p1_accept),
+    .p1_open_hit(p1_open_hit),
+    .p1_src_reg(p1_src_reg),
+    .p1_idx_reg(p1_idx_reg),
+    .adv_write(adv_write),
+    .adv_w_src_reg(adv_w_src_reg),
+    .adv_w_ack_reg(adv_w_ack_reg),
+    .adv_step(adv_step)
+);

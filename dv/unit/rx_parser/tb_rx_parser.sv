@@ -1,0 +1,856 @@
+// RX parser unit test
+module tb_rx_parser;
+
+  localparam int DATA_W = 512;
+  localparam int BEAT = DATA_W / 8;
+  localparam int NUM_PEERS = 32;
+  localparam int WATCHDOG = 400000;
+
+  // Counter indexes and codes of the interface specification
+  localparam int C_BAD_FCS = 0;
+  localparam int C_BAD_ETH = 1;
+  localparam int C_BAD_IP = 2;
+  localparam int C_BAD_IP_CSUM = 3;
+  localparam int C_BAD_UDP = 4;
+  localparam int C_BAD_TRANSPORT = 5;
+  localparam int C_BAD_SOURCE = 6;
+  localparam int C_BAD_EPOCH = 7;
+  localparam int C_BAD_RECORDS = 8;
+  localparam int C_BAD_LENGTH = 9;
+  localparam int C_DUP_REQ = 10;
+  localparam int C_EXECUTING = 11;
+  localparam int C_OUT_OF_WINDOW = 12;
+  localparam int C_WRONG_LANE = 19;
+  localparam int C_PEER_DOWN = 20;
+  localparam int C_FRAMES = 21;
+  localparam int PASS = -1;
+
+  localparam int FT_REQ = 1;
+  localparam int FT_RESP = 2;
+  localparam int FT_ACK = 3;
+  localparam int OP_NOP = 0;
+  localparam int OP_PUT = 1;
+  localparam int OP_GET = 2;
+  localparam int OP_FADD = 3;
+  localparam int OP_CAS = 4;
+
+  localparam bit [1:0] CLS_ACCEPT = 2'd0;
+  localparam bit [1:0] CLS_EXECUTING = 2'd1;
+  localparam bit [1:0] CLS_DUPLICATE = 2'd2;
+  localparam bit [1:0] CLS_OUT_OF_WINDOW = 2'd3;
+
+  localparam bit [47:0] MY_MAC = 48'h02_4D_52_00_00_01;
+  localparam bit [31:0] MY_IP = 32'h0A_00_00_01;
+  localparam bit [15:0] MY_PORT = 16'h4D52;
+  localparam bit [7:0] MY_NODE = 8'd1;
+  localparam int DOWN_PEER = 9;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+
+  logic [NUM_PEERS-1:0] peer_up;
+  logic [8*NUM_PEERS-1:0] peer_epoch;
+  logic [15:0] cfg_rx_throttle = 16'd4096;
+
+  logic [DATA_W-1:0] rx_tdata = '0;
+  logic [DATA_W/8-1:0] rx_tkeep = '0;
+  logic rx_tvalid = 1'b0;
+  logic rx_tready;
+  logic rx_tlast = 1'b0;
+  logic rx_tuser = 1'b0;
+
+  logic cls_valid, cls_ready;
+  logic [7:0] cls_src;
+  logic [23:0] cls_psn;
+  logic cls_rvalid = 1'b0;
+  logic [1:0] cls_result = '0;
+  logic rchk_valid, rchk_ready;
+  logic [7:0] rchk_peer;
+  logic [23:0] rchk_psn;
+  logic rchk_rvalid = 1'b0;
+  logic rchk_ok = 1'b0;
+  logic ack_valid, ack_ready;
+  logic [7:0] ack_peer;
+  logic [23:0] ack_psn;
+  logic [63:0] ack_sack;
+  logic ack_throttle;
+  logic [7:0] ack_nak;
+  logic [23:0] ack_nak_psn;
+  logic req_valid, req_ready;
+  logic [7:0] req_src;
+  logic [23:0] req_psn;
+  logic [6:0] req_records;
+  logic [12:0] req_bytes;
+  logic req_dup;
+  logic req_body_valid, req_body_ready, req_body_last;
+  logic [DATA_W-1:0] req_body_data;
+  logic resp_valid, resp_ready;
+  logic [ 7:0] resp_src;
+  logic [23:0] resp_psn;
+  logic [ 6:0] resp_records;
+  logic [12:0] resp_bytes;
+  logic resp_body_valid, resp_body_ready, resp_body_last;
+  logic [DATA_W-1:0] resp_body_data;
+  logic throttle;
+  logic rx_idle;
+  logic [31:0] cnt_inc;
+
+  mr_rx_parser #(
+      .DATA_W(DATA_W),
+      .NUM_PEERS(NUM_PEERS),
+      .NUM_PORTS(1),
+      .LANE(0),
+      .RX_BUF_BYTES(16384)
+  ) dut (
+      .clk(clk),
+      .rst(rst),
+      .cfg_node_id(MY_NODE),
+      .cfg_mac(MY_MAC),
+      .cfg_ip(MY_IP),
+      .cfg_udp_port(MY_PORT),
+      .cfg_rx_throttle(cfg_rx_throttle),
+      .peer_up(peer_up),
+      .peer_epoch(peer_epoch),
+      .s_axis_rx_tdata(rx_tdata),
+      .s_axis_rx_tkeep(rx_tkeep),
+      .s_axis_rx_tvalid(rx_tvalid),
+      .s_axis_rx_tready(rx_tready),
+      .s_axis_rx_tlast(rx_tlast),
+      .s_axis_rx_tuser(rx_tuser),
+      .m_cls_valid(cls_valid),
+      .m_cls_ready(cls_ready),
+      .m_cls_src(cls_src),
+      .m_cls_psn(cls_psn),
+      .cls_rvalid(cls_rvalid),
+      .cls_result(cls_result),
+      .m_rchk_valid(rchk_valid),
+      .m_rchk_ready(rchk_ready),
+      .m_rchk_peer(rchk_peer),
+      .m_rchk_psn(rchk_psn),
+      .rchk_rvalid(rchk_rvalid),
+      .rchk_ok(rchk_ok),
+      .m_ack_valid(ack_valid),
+      .m_ack_ready(ack_ready),
+      .m_ack_peer(ack_peer),
+      .m_ack_psn(ack_psn),
+      .m_ack_sack(ack_sack),
+      .m_ack_throttle(ack_throttle),
+      .m_ack_nak(ack_nak),
+      .m_ack_nak_psn(ack_nak_psn),
+      .m_req_valid(req_valid),
+      .m_req_ready(req_ready),
+      .m_req_src(req_src),
+      .m_req_psn(req_psn),
+      .m_req_records(req_records),
+      .m_req_bytes(req_bytes),
+      .m_req_dup(req_dup),
+      .m_req_body_valid(req_body_valid),
+      .m_req_body_ready(req_body_ready),
+      .m_req_body_data(req_body_data),
+      .m_req_body_last(req_body_last),
+      .m_resp_valid(resp_valid),
+      .m_resp_ready(resp_ready),
+      .m_resp_src(resp_src),
+      .m_resp_psn(resp_psn),
+      .m_resp_records(resp_records),
+      .m_resp_bytes(resp_bytes),
+      .m_resp_body_valid(resp_body_valid),
+      .m_resp_body_ready(resp_body_ready),
+      .m_resp_body_data(resp_body_data),
+      .m_resp_body_last(resp_body_last),
+      .throttle(throttle),
+      .rx_idle(rx_idle),
+      .cnt_inc(cnt_inc)
+  );
+
+  always #1 clk = ~clk;
+
+  int cycles = 0;
+  int checks = 0;
+  int errors = 0;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) $fatal(1, "watchdog: no progress after %0d cycles", cycles);
+  end
+
+  task automatic fail(string msg);
+    $error("%s", msg);
+    errors++;
+  endtask
+
+  // Build frames
+  typedef byte unsigned bytes_t[$];
+
+  class frame_t;
+    bytes_t data;
+    bit fcs_bad;
+    int reason;
+    bit [1:0] cls;
+    bit rchk;
+  endclass
+
+  typedef struct {
+    int kind;
+    int length;
+  } rec_t;
+
+  function automatic bit [15:0] ip_csum(bytes_t f);
+    int unsigned sum = 0;
+    for (int i = 14; i < 34; i += 2) if (i != 24) sum += {f[i], f[i+1]};
+    while (sum > 16'hFFFF) sum = (sum & 16'hFFFF) + (sum >> 16);
+    return ~sum[15:0];
+  endfunction
+
+  function automatic void put_be(ref bytes_t f, input int offset, input int nbytes,
+                                 input longint unsigned value);
+    for (int i = 0; i < nbytes; i++) f[offset+i] = (value >> (8 * (nbytes - 1 - i))) & 8'hFF;
+  endfunction
+
+  // Fill the length fields and the checksum
+  function automatic void fix_lengths(ref bytes_t f);
+    put_be(f, 16, 2, f.size() - 14);
+    put_be(f, 38, 2, f.size() - 34);
+    put_be(f, 24, 2, 0);
+    put_be(f, 24, 2, ip_csum(f));
+  endfunction
+
+  function automatic bytes_t build(int ftype, int src, int psn, rec_t recs[$], int nrec_field = -1);
+    bytes_t f;
+    for (int i = 0; i < 64; i++) f.push_back(8'h00);
+    put_be(f, 0, 6, MY_MAC);
+    put_be(f, 6, 6, 48'h02_4D_52_00_00_00 + src);
+    put_be(f, 12, 2, 16'h0800);
+    f[14] = 8'h45;
+    put_be(f, 20, 2, 16'h4000);
+    f[22] = 8'd64;
+    f[23] = 8'd17;
+    put_be(f, 26, 4, 32'h0A_00_01_00 + src);
+    put_be(f, 30, 4, MY_IP);
+    put_be(f, 34, 2, MY_PORT);
+    put_be(f, 36, 2, MY_PORT);
+    f[42] = 8'h10 | ftype[3:0];
+    f[43] = $urandom_range(0, 1);
+    f[44] = src[7:0];
+    f[45] = MY_NODE;
+    f[46] = epoch_of(src);
+    put_be(f, 48, 3, psn);
+    put_be(f, 51, 3, $urandom());
+    put_be(f, 54, 8, {$urandom(), $urandom()});
+    f[62] = (nrec_field >= 0) ? nrec_field[7:0] : recs.size();
+    foreach (recs[r]) begin
+      int data_bytes;
+      int hdr_at = f.size();
+      for (int i = 0; i < 16; i++) f.push_back($urandom_range(0, 255));
+      f[hdr_at]   = {recs[r].kind[3:0], 4'((recs[r].length - 1) >> 8)};
+      f[hdr_at+1] = (recs[r].length - 1) & 8'hFF;
+      if (recs[r].kind == OP_FADD || recs[r].kind == OP_CAS) data_bytes = 16;
+      else if (recs[r].kind == OP_PUT && ftype == FT_REQ) data_bytes = recs[r].length;
+      else if (recs[r].kind == OP_GET && ftype == FT_RESP) data_bytes = recs[r].length;
+      else data_bytes = 0;
+      for (int i = 0; i < data_bytes; i++) f.push_back($urandom_range(0, 255));
+      while (f.size() % 16 != 0) f.push_back(8'h00);
+    end
+    fix_lengths(f);
+    return f;
+  endfunction
+
+  function automatic bit [7:0] epoch_of(int src);
+    return 8'h20 + src[7:0];
+  endfunction
+
+  // Apply the receive checks in order
+  function automatic int spec_reason(bytes_t f, bit fcs_bad);
+    int len = f.size();
+    int src;
+    int ftype;
+    int pos;
+    int count;
+    bit bad;
+    int unsigned sum;
+    if (fcs_bad) return C_BAD_FCS;
+    if (len < 64 || len > 5184) return C_BAD_LENGTH;
+    if ({f[0], f[1], f[2], f[3], f[4], f[5]} != MY_MAC || {f[12], f[13]} != 16'h0800)
+      return C_BAD_ETH;
+    if (f[14] != 8'h45 || f[23] != 8'd17 || {f[30], f[31], f[32], f[33]} != MY_IP ||
+        {f[16], f[17]} != len - 14)
+      return C_BAD_IP;
+    sum = 0;
+    for (int i = 14; i < 34; i += 2) sum += {f[i], f[i+1]};
+    while (sum > 16'hFFFF) sum = (sum & 16'hFFFF) + (sum >> 16);
+    if (sum != 16'hFFFF) return C_BAD_IP_CSUM;
+    if ({f[36], f[37]} != MY_PORT || {f[38], f[39]} != len - 34) return C_BAD_UDP;
+    ftype = f[42] & 15;
+    if ((f[42] >> 4) != 1 || ftype < 1 || ftype > 3 || f[45] != MY_NODE) return C_BAD_TRANSPORT;
+    src = f[44];
+    if (src >= NUM_PEERS) return C_BAD_SOURCE;
+    if (!peer_up[src]) return C_PEER_DOWN;
+    if (f[46] != epoch_of(src)) return C_BAD_EPOCH;
+    pos   = 64;
+    count = 0;
+    bad   = 1'b0;
+    while (pos < len && !bad) begin
+      int kind = f[pos] >> 4;
+      int length = ((f[pos] & 15) << 8 | f[pos+1]) + 1;
+      int padded = (length + 15) / 16 * 16;
+      if (pos + 16 > len) bad = 1'b1;
+      count++;
+      if (ftype == FT_REQ && kind == OP_PUT) pos += 16 + padded;
+      else if (ftype == FT_REQ && kind == OP_GET) pos += 16;
+      else if (ftype == FT_RESP && kind == OP_GET) pos += 16 + padded;
+      else if ((ftype == FT_REQ || ftype == FT_RESP) && (kind == OP_FADD || kind == OP_CAS))
+        pos += 32;
+      else bad = 1'b1;
+    end
+    if (bad || pos != len || count != f[62]) return C_BAD_RECORDS;
+    return PASS;
+  endfunction
+
+  // Predict the outputs
+  bit [1:0] cls_d1;
+  bit cls_v1, rchk_v1, rchk_d1;
+  frame_t sent_q[$];
+  int cnt_exp[32];
+  int cnt_got[32];
+  frame_t ack_q[$];
+  frame_t cls_q[$];
+  frame_t rchk_q[$];
+  frame_t req_q[$];
+  frame_t resp_q[$];
+  frame_t req_body_q[$];
+  frame_t resp_body_q[$];
+  int req_body_beat = 0;
+  int resp_body_beat = 0;
+  int req_desc_taken = 0;
+  int req_body_done = 0;
+  int resp_desc_taken = 0;
+  int resp_body_done = 0;
+
+  function automatic void expect_frame(frame_t fr);
+    int ftype = fr.data[42] & 15;
+    fr.reason = spec_reason(fr.data, fr.fcs_bad);
+    if (fr.reason != PASS) begin
+      cnt_exp[fr.reason]++;
+      return;
+    end
+    cnt_exp[C_FRAMES]++;
+    ack_q.push_back(fr);
+    if (ftype == FT_REQ) begin
+      cls_q.push_back(fr);
+      if (fr.cls == CLS_EXECUTING) cnt_exp[C_EXECUTING]++;
+      if (fr.cls == CLS_OUT_OF_WINDOW) cnt_exp[C_OUT_OF_WINDOW]++;
+      if (fr.cls == CLS_DUPLICATE) cnt_exp[C_DUP_REQ]++;
+      if (fr.cls == CLS_ACCEPT || fr.cls == CLS_DUPLICATE) begin
+        req_q.push_back(fr);
+        if (fr.data.size() > 64) req_body_q.push_back(fr);
+      end
+    end else if (ftype == FT_RESP) begin
+      rchk_q.push_back(fr);
+      if (fr.rchk) begin
+        resp_q.push_back(fr);
+        if (fr.data.size() > 64) resp_body_q.push_back(fr);
+      end
+    end
+  endfunction
+
+  // Drive the consumers
+  int ready_mode = 0;
+  function automatic bit pick_ready();
+    if (ready_mode == 1) return 1'b1;
+    if (ready_mode == 2) return 1'b0;
+    return $urandom_range(0, 3) != 0;
+  endfunction
+
+  always @(negedge clk) begin
+    cls_ready <= pick_ready() | (ready_mode == 2);
+    rchk_ready <= pick_ready() | (ready_mode == 2);
+    ack_ready <= pick_ready() | (ready_mode == 2);
+    req_ready <= pick_ready();
+    resp_ready <= pick_ready();
+    req_body_ready <= pick_ready();
+    resp_body_ready <= pick_ready();
+  end
+
+  function automatic int body_beats(frame_t fr);
+    return (fr.data.size() - 64 + BEAT - 1) / BEAT;
+  endfunction
+
+  task automatic check_body(frame_t fr, int beat, logic [DATA_W-1:0] data, logic last, string name);
+    int base = 64 + beat * BEAT;
+    for (int i = 0; i < BEAT && base + i < fr.data.size(); i++) begin
+      if (data[8*i+:8] !== fr.data[base+i]) begin
+        fail($sformatf(
+             "%s body psn %0d beat %0d byte %0d: %02h, expected %02h",
+             name,
+             {
+               fr.data[48], fr.data[49], fr.data[50]
+             },
+             beat,
+             i,
+             data[8*i+:8],
+             fr.data[base+i]
+             ));
+        return;
+      end
+    end
+    if (last !== (beat == body_beats(fr) - 1)) fail($sformatf("%s body last flag wrong", name));
+    checks++;
+  endtask
+
+  always @(posedge clk) begin
+    cls_v1  <= 1'b0;
+    rchk_v1 <= 1'b0;
+    if (!rst) begin
+      for (int i = 0; i < 32; i++) if (cnt_inc[i]) cnt_got[i]++;
+
+      if (ack_valid && ack_ready) begin
+        if (ack_q.size() == 0) fail("unexpected ACK fields");
+        else begin
+          frame_t fr;
+          fr = ack_q.pop_front();
+          checks++;
+          if (ack_peer !== fr.data[44] || ack_psn !== {fr.data[51], fr.data[52], fr.data[53]} ||
+              ack_sack !== {fr.data[54], fr.data[55], fr.data[56], fr.data[57], fr.data[58],
+                            fr.data[59], fr.data[60], fr.data[61]} ||
+              ack_throttle !== fr.data[43][0] || ack_nak !== 8'd0 || ack_nak_psn !== 24'd0)
+            fail($sformatf("ACK fields of peer %0d differ", fr.data[44]));
+        end
+      end
+
+      if (cls_valid && cls_ready) begin
+        if (cls_q.size() == 0) fail("unexpected classification request");
+        else begin
+          frame_t fr;
+          fr = cls_q.pop_front();
+          checks++;
+          if (cls_src !== fr.data[44] || cls_psn !== {fr.data[48], fr.data[49], fr.data[50]})
+            fail("classification request fields differ");
+          cls_v1 <= 1'b1;
+          cls_d1 <= fr.cls;
+        end
+      end
+
+      if (rchk_valid && rchk_ready) begin
+        if (rchk_q.size() == 0) fail("unexpected RESP check");
+        else begin
+          frame_t fr;
+          fr = rchk_q.pop_front();
+          checks++;
+          if (rchk_peer !== fr.data[44] || rchk_psn !== {fr.data[48], fr.data[49], fr.data[50]})
+            fail("RESP check fields differ");
+          rchk_v1 <= 1'b1;
+          rchk_d1 <= fr.rchk;
+        end
+      end
+
+      if (req_valid && req_ready) begin
+        if (req_q.size() == 0) fail("unexpected REQ descriptor");
+        else begin
+          frame_t fr;
+          fr = req_q.pop_front();
+          checks++;
+          req_desc_taken++;
+          if (req_src !== fr.data[44] || req_psn !== {fr.data[48], fr.data[49], fr.data[50]} ||
+              req_records !== fr.data[62] || req_bytes !== fr.data.size() - 64 ||
+              req_dup !== (fr.cls == CLS_DUPLICATE))
+            fail($sformatf("REQ descriptor psn %0d differs", req_psn));
+          if (fr.data.size() == 64) req_body_done++;
+        end
+      end
+
+      if (req_body_valid && req_body_ready) begin
+        if (req_body_q.size() == 0) fail("unexpected REQ body beat");
+        else begin
+          if (req_body_done >= req_desc_taken) fail("REQ body before its descriptor");
+          check_body(req_body_q[0], req_body_beat, req_body_data, req_body_last, "REQ");
+          req_body_beat++;
+          if (req_body_beat == body_beats(req_body_q[0])) begin
+            void'(req_body_q.pop_front());
+            req_body_beat = 0;
+            req_body_done++;
+          end
+        end
+      end
+
+      if (resp_valid && resp_ready) begin
+        if (resp_q.size() == 0) fail("unexpected RESP descriptor");
+        else begin
+          frame_t fr;
+          fr = resp_q.pop_front();
+          checks++;
+          resp_desc_taken++;
+          if (resp_src !== fr.data[44] || resp_psn !== {fr.data[48], fr.data[49], fr.data[50]} ||
+              resp_records !== fr.data[62] || resp_bytes !== fr.data.size() - 64)
+            fail("RESP descriptor differs");
+          if (fr.data.size() == 64) resp_body_done++;
+        end
+      end
+
+      if (resp_body_valid && resp_body_ready) begin
+        if (resp_body_q.size() == 0) fail("unexpected RESP body beat");
+        else begin
+          if (resp_body_done >= resp_desc_taken) fail("RESP body before its descriptor");
+          check_body(resp_body_q[0], resp_body_beat, resp_body_data, resp_body_last, "RESP");
+          resp_body_beat++;
+          if (resp_body_beat == body_beats(resp_body_q[0])) begin
+            void'(resp_body_q.pop_front());
+            resp_body_beat = 0;
+            resp_body_done++;
+          end
+        end
+      end
+    end
+  end
+
+  // Answer classification and RESP checks two cycles later
+  always @(posedge clk) begin
+    cls_rvalid <= cls_v1 && !rst;
+    cls_result <= cls_d1;
+    rchk_rvalid <= rchk_v1 && !rst;
+    rchk_ok <= rchk_d1;
+  end
+
+  // Drive the MAC stream
+  int gap_percent = 0;
+  int tready_low_cycles = 0;
+
+  always @(posedge clk) if (!rst && !rx_tready) tready_low_cycles++;
+
+  task automatic send(frame_t fr);
+    int nbeats = (fr.data.size() + BEAT - 1) / BEAT;
+    if (fr.data.size() == 0) nbeats = 1;
+    for (int b = 0; b < nbeats; b++) begin
+      while (gap_percent > 0 && $urandom_range(
+          0, 99
+      ) < gap_percent) begin
+        rx_tvalid <= 1'b0;
+        @(posedge clk);
+      end
+      for (int i = 0; i < BEAT; i++) begin
+        int at = b * BEAT + i;
+        rx_tdata[8*i+:8] <= (at < fr.data.size()) ? fr.data[at] : $urandom_range(0, 255);
+        rx_tkeep[i] <= (at < fr.data.size());
+      end
+      rx_tvalid <= 1'b1;
+      rx_tlast  <= (b == nbeats - 1);
+      rx_tuser  <= (b == nbeats - 1) ? fr.fcs_bad : $urandom_range(0, 1);
+      @(posedge clk);
+      while (!rx_tready) @(posedge clk);
+    end
+    rx_tvalid <= 1'b0;
+    rx_tlast  <= 1'b0;
+  endtask
+
+  task automatic push(frame_t fr);
+    expect_frame(fr);
+    sent_q.push_back(fr);
+  endtask
+
+  task automatic send_all();
+    while (sent_q.size() > 0) send(sent_q.pop_front());
+  endtask
+
+  task automatic drain_and_check(string name);
+    int idle_run = 0;
+    while (idle_run < 20) begin
+      @(posedge clk);
+      idle_run = rx_idle ? idle_run + 1 : 0;
+    end
+    repeat (4) @(posedge clk);
+    checks++;
+    if (ack_q.size() || cls_q.size() || rchk_q.size() || req_q.size() || resp_q.size() ||
+        req_body_q.size() || resp_body_q.size())
+      fail($sformatf(
+           "%s: outputs missing (ack %0d cls %0d rchk %0d req %0d resp %0d)",
+           name,
+           ack_q.size(),
+           cls_q.size(),
+           rchk_q.size(),
+           req_q.size(),
+           resp_q.size()
+           ));
+    for (int i = 0; i < 32; i++) begin
+      checks++;
+      if (cnt_got[i] != cnt_exp[i])
+        fail($sformatf("%s: counter %0d is %0d, expected %0d", name, i, cnt_got[i], cnt_exp[i]));
+    end
+    $display("rx_parser: %s done, %0d checks, %0d errors", name, checks, errors);
+  endtask
+
+  function automatic frame_t good(int ftype, int src, int psn, int nrec = 3);
+    frame_t fr = new();
+    rec_t recs[$];
+    for (int r = 0; r < nrec; r++) begin
+      rec_t rc;
+      if (ftype == FT_REQ) rc.kind = $urandom_range(OP_PUT, OP_CAS);
+      else rc.kind = $urandom_range(OP_GET, OP_CAS);
+      rc.length = (rc.kind == OP_FADD || rc.kind == OP_CAS) ? 8 : $urandom_range(1, 300);
+      recs.push_back(rc);
+    end
+    if (ftype == FT_ACK) recs.delete();
+    fr.data = build(ftype, src, psn, recs);
+    fr.fcs_bad = 1'b0;
+    fr.cls = CLS_ACCEPT;
+    fr.rchk = 1'b1;
+    return fr;
+  endfunction
+
+  function automatic frame_t one_record(int ftype, int kind, int length);
+    frame_t fr = new();
+    rec_t recs[$];
+    rec_t rc;
+    rc.kind   = kind;
+    rc.length = length;
+    recs.push_back(rc);
+    fr.data = build(ftype, 3, 100, recs);
+    fr.fcs_bad = 1'b0;
+    fr.cls = CLS_ACCEPT;
+    fr.rchk = 1'b1;
+    return fr;
+  endfunction
+
+  // Corrupt one field per drop reason
+  function automatic frame_t corrupt(int which);
+    frame_t fr = good(FT_REQ, 4, 200 + which, 2);
+    case (which)
+      0: fr.fcs_bad = 1'b1;
+      1: begin
+        while (fr.data.size() > 60) void'(fr.data.pop_back());
+      end
+      2: begin
+        fr = one_record(FT_REQ, OP_PUT, 4096);
+        fr.data = build(FT_REQ, 3, 1, '{'{OP_PUT, 4096}, '{OP_PUT, 1024}});
+      end
+      3: fr.data[2] ^= 8'h01;
+      4: fr.data[13] = 8'h06;
+      5: begin
+        fr.data[14] = 8'h46;
+        put_be(fr.data, 24, 2, 0);
+        put_be(fr.data, 24, 2, ip_csum(fr.data));
+      end
+      6: begin
+        fr.data[23] = 8'd6;
+        put_be(fr.data, 24, 2, 0);
+        put_be(fr.data, 24, 2, ip_csum(fr.data));
+      end
+      7: begin
+        fr.data[33] ^= 8'h80;
+        put_be(fr.data, 24, 2, 0);
+        put_be(fr.data, 24, 2, ip_csum(fr.data));
+      end
+      8: begin
+        put_be(fr.data, 16, 2, fr.data.size() - 13);
+        put_be(fr.data, 24, 2, 0);
+        put_be(fr.data, 24, 2, ip_csum(fr.data));
+      end
+      9: fr.data[25] ^= 8'h10;
+      10: fr.data[37] ^= 8'h01;
+      11: put_be(fr.data, 38, 2, fr.data.size() - 30);
+      12: fr.data[42] = 8'h21;
+      13: fr.data[42] = 8'h14;
+      14: fr.data[42] = 8'h10;
+      15: fr.data[45] = MY_NODE + 1;
+      16: fr.data[44] = NUM_PEERS;
+      17: fr.data[44] = DOWN_PEER;
+      18: fr.data[46] ^= 8'h01;
+      19: fr.data[62] = fr.data[62] + 1;
+      20: fr.data[62] = fr.data[62] - 1;
+      21: begin
+        // Record claims more data than the frame carries
+        fr = one_record(FT_REQ, OP_PUT, 200);
+        repeat (32) void'(fr.data.pop_back());
+        fix_lengths(fr.data);
+      end
+      22: begin
+        // Bytes left after the last record
+        fr = one_record(FT_REQ, OP_GET, 64);
+        repeat (16) fr.data.push_back(8'h00);
+        fix_lengths(fr.data);
+      end
+      23: fr = one_record(FT_REQ, OP_NOP, 16);
+      24: fr = one_record(FT_RESP, OP_PUT, 16);
+      25: begin
+        fr = good(FT_ACK, 4, 0, 0);
+        fr.data = build(FT_ACK, 4, 0, '{'{OP_GET, 8}});
+      end
+      26: begin
+        fr = good(FT_ACK, 4, 0, 0);
+        fr.data[62] = 1;
+      end
+      27: begin
+        // Body not a whole number of granules
+        fr = one_record(FT_REQ, OP_GET, 64);
+        repeat (8) fr.data.push_back(8'h00);
+        fix_lengths(fr.data);
+      end
+      default: ;
+    endcase
+    return fr;
+  endfunction
+
+  initial begin
+    frame_t fr;
+    peer_up = '1;
+    peer_up[DOWN_PEER] = 1'b0;
+    for (int p = 0; p < NUM_PEERS; p++) peer_epoch[8*p+:8] = epoch_of(p);
+    ready_mode = 1;
+    repeat (5) @(posedge clk);
+    checks++;
+    if (rx_tready !== 1'b0) fail("tready high in reset");
+    rst <= 1'b0;
+    repeat (3) @(posedge clk);
+
+    $display("rx_parser: good frames of every type");
+    for (int i = 0; i < 12; i++) push(good(FT_REQ, i % 8, i, 1 + i % 5));
+    for (int i = 0; i < 6; i++) push(good(FT_RESP, 2, 50 + i, 1 + i));
+    for (int i = 0; i < 4; i++) push(good(FT_ACK, 5, 0, 0));
+    push(one_record(FT_REQ, OP_PUT, 4096));
+    push(one_record(FT_RESP, OP_GET, 4096));
+    begin
+      rec_t many[$];
+      for (int r = 0; r < 64; r++) many.push_back('{OP_PUT, 64});
+      fr = new();
+      fr.data = build(FT_REQ, 6, 77, many);
+      fr.cls = CLS_ACCEPT;
+      fr.rchk = 1'b1;
+      push(fr);
+      many.delete();
+      for (int r = 0; r < 64; r++) many.push_back('{OP_GET, 16});
+      fr = new();
+      fr.data = build(FT_REQ, 6, 78, many);
+      fr.cls = CLS_ACCEPT;
+      push(fr);
+    end
+    foreach (sent_q[i]) begin
+      checks++;
+      if (sent_q[i].reason != PASS) fail($sformatf("good frame %0d fails the model", i));
+    end
+    send_all();
+    drain_and_check("good frames");
+
+    $display("rx_parser: every drop reason alone");
+    for (int w = 0; w <= 27; w++) begin
+      fr = corrupt(w);
+      push(fr);
+      $display("rx_parser: corruption %0d expects counter %0d", w, fr.reason);
+      checks++;
+      if (fr.reason == PASS) fail($sformatf("corruption %0d passes the model", w));
+      push(good(FT_REQ, 1, 1000 + w, 2));
+    end
+    send_all();
+    drain_and_check("drop reasons");
+
+    $display("rx_parser: first failing reason wins");
+    fr = corrupt(18);
+    fr.data[2] ^= 8'h01;
+    fr.data[25] ^= 8'h01;
+    push(fr);
+    fr = corrupt(9);
+    put_be(fr.data, 38, 2, 1);
+    fr.data[62] = 0;
+    push(fr);
+    fr = corrupt(16);
+    fr.data[46] ^= 8'h01;
+    push(fr);
+    fr = corrupt(17);
+    fr.data[46] ^= 8'h01;
+    fr.data[62] = 9;
+    push(fr);
+    fr = corrupt(1);
+    fr.fcs_bad = 1'b1;
+    push(fr);
+    fr = corrupt(12);
+    fr.data[44] = 200;
+    push(fr);
+    fr = corrupt(4);
+    fr.data[23] = 8'd6;
+    push(fr);
+    send_all();
+    drain_and_check("priority");
+
+    $display("rx_parser: bad FCS on the last beat of long frames");
+    for (int i = 0; i < 4; i++) begin
+      fr = one_record(FT_REQ, OP_PUT, 1000 + 500 * i);
+      fr.fcs_bad = 1'b1;
+      push(fr);
+      push(one_record(FT_REQ, OP_PUT, 1000 + 500 * i));
+    end
+    send_all();
+    drain_and_check("bad FCS");
+
+    $display("rx_parser: back-to-back minimum frames");
+    tready_low_cycles = 0;
+    for (int i = 0; i < 60; i++) begin
+      fr = good(i % 3 == 0 ? FT_REQ : FT_ACK, i % 8, 300 + i, 0);
+      if (i % 5 == 4) fr.data[46] ^= 8'h01;
+      push(fr);
+    end
+    for (int i = 0; i < 30; i++) push(one_record(FT_REQ, OP_GET, 8));
+    send_all();
+    checks++;
+    if (tready_low_cycles != 0)
+      fail($sformatf("tready low %0d cycles at line rate", tready_low_cycles));
+    drain_and_check("minimum frames");
+
+    $display("rx_parser: window and descriptor results");
+    for (int i = 0; i < 24; i++) begin
+      fr = good(FT_REQ, 2, 400 + i, 2);
+      fr.cls = i % 4;
+      push(fr);
+      fr = good(FT_RESP, 2, 500 + i, 1);
+      fr.rchk = i % 2;
+      push(fr);
+    end
+    send_all();
+    drain_and_check("results");
+
+    $display("rx_parser: full buffer holds tready low");
+    ready_mode = 2;
+    tready_low_cycles = 0;
+    for (int i = 0; i < 6; i++) push(one_record(FT_REQ, OP_PUT, 4096 + 0 * i));
+    fork
+      send_all();
+      begin
+        repeat (2000) @(posedge clk);
+        checks++;
+        if (throttle !== 1'b1) fail("throttle low with the buffer full");
+        ready_mode = 0;
+      end
+    join
+    checks++;
+    if (tready_low_cycles < 1000)
+      fail($sformatf("tready low for only %0d cycles", tready_low_cycles));
+    checks++;
+    drain_and_check("full buffer");
+    checks++;
+    if (throttle !== 1'b0) fail("throttle high with the buffer empty");
+
+    $display("rx_parser: random frames, gaps and stalls");
+    gap_percent = 20;
+    ready_mode  = 0;
+    for (int i = 0; i < 300; i++) begin
+      int kind;
+      kind = $urandom_range(0, 9);
+      if (kind < 4) fr = good(FT_REQ, $urandom_range(0, NUM_PEERS - 1), i, $urandom_range(0, 6));
+      else if (kind < 7)
+        fr = good(FT_RESP, $urandom_range(0, NUM_PEERS - 1), i, $urandom_range(1, 6));
+      else if (kind < 8) fr = good(FT_ACK, $urandom_range(0, NUM_PEERS - 1), 0, 0);
+      else fr = corrupt($urandom_range(0, 27));
+      fr.cls  = $urandom_range(0, 3);
+      fr.rchk = $urandom_range(0, 1);
+      push(fr);
+      if (i % 50 == 49) begin
+        gap_percent = (gap_percent == 0) ? 20 : 0;
+        send_all();
+      end
+    end
+    send_all();
+    drain_and_check("random");
+
+    checks++;
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $error("%0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,351 @@
+// Receive window unit test
+module tb_rx_window;
+
+  localparam int NUM_PEERS = 32;
+  localparam int WIN = 256;
+  localparam int PSN_MOD = 1 << 24;
+  localparam int WATCHDOG = 200000;
+
+  localparam bit [1:0] ACCEPT = 2'd0;
+  localparam bit [1:0] EXECUTING = 2'd1;
+  localparam bit [1:0] DUPLICATE = 2'd2;
+  localparam bit [1:0] OUT_OF_WINDOW = 2'd3;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+
+  logic peer_open_valid = 1'b0;
+  logic [7:0] peer_open_index = '0;
+  logic s_cls_valid = 1'b0;
+  logic s_cls_ready;
+  logic [7:0] s_cls_src = '0;
+  logic [23:0] s_cls_psn = '0;
+  logic cls_rvalid;
+  logic [1:0] cls_result;
+  logic cmp_valid = 1'b0;
+  logic [7:0] cmp_src = '0;
+  logic [23:0] cmp_psn = '0;
+  logic [7:0] ack_rd_peer = '0;
+  logic [23:0] ack_rd_psn;
+  logic [63:0] ack_rd_sack;
+  logic [NUM_PEERS-1:0] src_busy;
+
+  mr_rx_window #(
+      .NUM_PEERS(NUM_PEERS)
+  ) dut (
+      .clk(clk),
+      .rst(rst),
+      .peer_open_valid(peer_open_valid),
+      .peer_open_index(peer_open_index),
+      .s_cls_valid(s_cls_valid),
+      .s_cls_ready(s_cls_ready),
+      .s_cls_src(s_cls_src),
+      .s_cls_psn(s_cls_psn),
+      .cls_rvalid(cls_rvalid),
+      .cls_result(cls_result),
+      .cmp_valid(cmp_valid),
+      .cmp_src(cmp_src),
+      .cmp_psn(cmp_psn),
+      .ack_rd_peer(ack_rd_peer),
+      .ack_rd_psn(ack_rd_psn),
+      .ack_rd_sack(ack_rd_sack),
+      .src_busy(src_busy)
+  );
+
+  always #1 clk = ~clk;
+
+  // Reference model of the window
+  int unsigned m_ack[NUM_PEERS];
+  bit m_rcv[NUM_PEERS][WIN];
+  bit m_cpl[NUM_PEERS][WIN];
+
+  int checks = 0;
+  int errors = 0;
+  int cycles = 0;
+  bit [1:0] expect_q[$];
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) $fatal(1, "watchdog: no progress after %0d cycles", cycles);
+  end
+
+  function automatic bit [1:0] model_classify(int src, int unsigned psn);
+    int unsigned d = (psn - m_ack[src]) % PSN_MOD;
+    int unsigned back = (m_ack[src] - psn) % PSN_MOD;
+    int idx = psn % WIN;
+    if (d < WIN && m_cpl[src][idx]) return DUPLICATE;
+    if (d < WIN && m_rcv[src][idx]) return EXECUTING;
+    if (d < WIN) begin
+      m_rcv[src][idx] = 1'b1;
+      return ACCEPT;
+    end
+    if (back >= 1 && back <= WIN) return DUPLICATE;
+    return OUT_OF_WINDOW;
+  endfunction
+
+  function automatic void model_complete(int src, int unsigned psn);
+    m_cpl[src][psn%WIN] = 1'b1;
+    while (m_cpl[src][m_ack[src]%WIN]) begin
+      m_rcv[src][m_ack[src]%WIN] = 1'b0;
+      m_cpl[src][m_ack[src]%WIN] = 1'b0;
+      m_ack[src] = (m_ack[src] + 1) % PSN_MOD;
+    end
+  endfunction
+
+  function automatic void model_open(int src);
+    m_ack[src] = 0;
+    for (int i = 0; i < WIN; i++) begin
+      m_rcv[src][i] = 1'b0;
+      m_cpl[src][i] = 1'b0;
+    end
+  endfunction
+
+  function automatic bit model_busy(int src);
+    for (int i = 0; i < WIN; i++) if (m_rcv[src][i] && !m_cpl[src][i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Compare results in request order
+  always @(posedge clk) begin
+    if (!rst && cls_rvalid) begin
+      if (expect_q.size() == 0) begin
+        $error("unexpected classification result %0d", cls_result);
+        errors++;
+      end else begin
+        bit [1:0] want;
+        want = expect_q.pop_front();
+        checks++;
+        if (cls_result !== want) begin
+          $error("classification %0d, expected %0d", cls_result, want);
+          errors++;
+        end
+      end
+    end
+  end
+
+  task automatic open_peer(int src);
+    @(negedge clk);
+    peer_open_valid = 1'b1;
+    peer_open_index = src[7:0];
+    model_open(src);
+    @(negedge clk);
+    peer_open_valid = 1'b0;
+  endtask
+
+  // Back-to-back classification requests
+  task automatic classify_burst(int src[$], int unsigned psn[$]);
+    for (int i = 0; i < src.size(); i++) begin
+      @(negedge clk);
+      s_cls_valid = 1'b1;
+      s_cls_src   = src[i][7:0];
+      s_cls_psn   = psn[i][23:0];
+      expect_q.push_back(model_classify(src[i], psn[i]));
+    end
+    @(negedge clk);
+    s_cls_valid = 1'b0;
+    repeat (4) @(negedge clk);
+    if (expect_q.size() != 0) begin
+      $error("%0d classification results missing", expect_q.size());
+      errors++;
+      expect_q.delete();
+    end
+  endtask
+
+  task automatic classify_one(int src, int unsigned psn, bit [1:0] want);
+    int s[$];
+    int unsigned p[$];
+    bit [1:0] got;
+    s.push_back(src);
+    p.push_back(psn);
+    got = model_classify_peek(src, psn);
+    checks++;
+    if (got !== want) begin
+      $error("model gives %0d for src %0d psn %06h, spec table gives %0d", got, src, psn, want);
+      errors++;
+    end
+    classify_burst(s, p);
+  endtask
+
+  function automatic bit [1:0] model_classify_peek(int src, int unsigned psn);
+    int unsigned d = (psn - m_ack[src]) % PSN_MOD;
+    int unsigned back = (m_ack[src] - psn) % PSN_MOD;
+    int idx = psn % WIN;
+    if (d < WIN && m_cpl[src][idx]) return DUPLICATE;
+    if (d < WIN && m_rcv[src][idx]) return EXECUTING;
+    if (d < WIN) return ACCEPT;
+    if (back >= 1 && back <= WIN) return DUPLICATE;
+    return OUT_OF_WINDOW;
+  endfunction
+
+  task automatic complete(int src, int unsigned psn, int gap);
+    @(negedge clk);
+    cmp_valid = 1'b1;
+    cmp_src   = src[7:0];
+    cmp_psn   = psn[23:0];
+    model_complete(src, psn);
+    @(negedge clk);
+    cmp_valid = 1'b0;
+    repeat (gap) @(negedge clk);
+  endtask
+
+  // Wait for the advance to catch up, then compare ACK state
+  task automatic check_ack(int src);
+    bit [63:0] want_sack;
+    int unsigned a;
+    int tries = 0;
+    a = m_ack[src];
+    for (int i = 0; i < 64; i++) want_sack[i] = m_cpl[src][(a+1+i)%WIN];
+    do begin
+      @(negedge clk);
+      ack_rd_peer = src[7:0];
+      @(negedge clk);
+      tries++;
+    end while (ack_rd_psn !== a[23:0] && tries < 200);
+    checks++;
+    if (ack_rd_psn !== a[23:0] || ack_rd_sack !== want_sack) begin
+      $error("src %0d ack %06h sack %016h, expected %06h %016h", src, ack_rd_psn, ack_rd_sack,
+             a[23:0], want_sack);
+      errors++;
+    end
+    checks++;
+    if (src_busy[src] !== model_busy(src)) begin
+      $error("src %0d busy %0b, expected %0b", src, src_busy[src], model_busy(src));
+      errors++;
+    end
+  endtask
+
+  initial begin
+    int s[$];
+    int unsigned p[$];
+    int unsigned pending[$];
+    int src;
+    int unsigned psn;
+
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+    for (int i = 0; i < NUM_PEERS; i++) model_open(i);
+    for (int i = 0; i < NUM_PEERS; i++) open_peer(i);
+
+    $display("window: directed classification");
+    classify_one(3, 0, ACCEPT);
+    classify_one(3, 0, EXECUTING);
+    classify_one(3, 255, ACCEPT);
+    classify_one(3, 256, OUT_OF_WINDOW);
+    classify_one(3, 24'hFFFFFF, DUPLICATE);
+    classify_one(3, 24'hFFFF00, DUPLICATE);
+    classify_one(3, 24'hFFFEFF, OUT_OF_WINDOW);
+    classify_one(3, 24'h800000, OUT_OF_WINDOW);
+
+    $display("window: back-to-back requests of one source");
+    s.delete();
+    p.delete();
+    for (int i = 1; i < 12; i++) begin
+      s.push_back(5);
+      p.push_back(i / 2);
+    end
+    s.push_back(6);
+    p.push_back(0);
+    s.push_back(5);
+    p.push_back(5);
+    classify_burst(s, p);
+
+    $display("window: completion out of order");
+    complete(5, 3, 0);
+    complete(5, 1, 2);
+    check_ack(5);
+    complete(5, 0, 0);
+    check_ack(5);
+    complete(5, 2, 1);
+    complete(5, 5, 0);
+    check_ack(5);
+    complete(5, 4, 0);
+    check_ack(5);
+    classify_one(5, 2, DUPLICATE);
+    classify_one(5, 6, ACCEPT);
+    check_ack(5);
+
+    $display("window: runs longer than one advance step");
+    s.delete();
+    p.delete();
+    for (int i = 0; i < 40; i++) begin
+      s.push_back(9);
+      p.push_back(i);
+    end
+    classify_burst(s, p);
+    for (int i = 39; i >= 1; i--) complete(9, i, 0);
+    check_ack(9);
+    complete(9, 0, 0);
+    check_ack(9);
+    classify_one(9, 40 + 255, ACCEPT);
+    classify_one(9, 40 + 256, OUT_OF_WINDOW);
+    classify_one(9, 0, DUPLICATE);
+
+    $display("window: peer open clears the source");
+    open_peer(5);
+    check_ack(5);
+    classify_one(5, 2, ACCEPT);
+    classify_one(5, 24'hFFFFFE, DUPLICATE);
+
+    $display("window: window across the PSN wrap");
+    // Preload the ACK PSN, because walking 2**24 PSNs is too long for a unit test
+    @(negedge clk);
+    $assertoff(0, dut.u_mr_rx_window_chk.g_src[7].a_ack_moves);
+    dut.ack_psn_reg[7*24+:24] = 24'hFFFFF0;
+    m_ack[7] = 24'hFFFFF0;
+    @(negedge clk);
+    @(negedge clk);
+    $asserton(0, dut.u_mr_rx_window_chk.g_src[7].a_ack_moves);
+    s.delete();
+    p.delete();
+    for (int i = 0; i < 32; i++) begin
+      s.push_back(7);
+      p.push_back((24'hFFFFF0 + i) % PSN_MOD);
+    end
+    classify_burst(s, p);
+    for (int i = 0; i < 32; i++) complete(7, (24'hFFFFF0 + i) % PSN_MOD, 0);
+    check_ack(7);
+    classify_one(7, 24'hFFFFF5, DUPLICATE);
+    classify_one(7, 16 + 255, ACCEPT);
+    classify_one(7, 16 + 256, OUT_OF_WINDOW);
+    classify_one(7, 24'hFFFF10, DUPLICATE);
+    classify_one(7, 24'hFFFF0F, OUT_OF_WINDOW);
+
+    $display("window: random bursts");
+    for (int round = 0; round < 40; round++) begin
+      s.delete();
+      p.delete();
+      for (int i = 0; i < 24; i++) begin
+        src = 10 + $urandom_range(0, 3);
+        psn = (m_ack[src] + PSN_MOD - 300 + $urandom_range(0, 600)) % PSN_MOD;
+        if ($urandom_range(0, 3) == 0 && p.size() > 0) begin
+          src = s[p.size()-1];
+          psn = p[p.size()-1];
+        end
+        s.push_back(src);
+        p.push_back(psn);
+      end
+      classify_burst(s, p);
+      pending.delete();
+      for (int q = 10; q < 14; q++) begin
+        for (int i = 0; i < WIN; i++) begin
+          if (m_rcv[q][i] && !m_cpl[q][i] && $urandom_range(0, 2) != 0)
+            pending.push_back(q * WIN + i);
+        end
+      end
+      pending.shuffle();
+      foreach (pending[i]) begin
+        src = pending[i] / WIN;
+        psn = m_ack[src] + ((pending[i] % WIN) - m_ack[src] % WIN + WIN) % WIN;
+        complete(src, psn % PSN_MOD, $urandom_range(0, 1));
+      end
+      for (int q = 10; q < 14; q++) check_ack(q);
+      if (round % 10 == 9) $display("window: %0d random rounds, %0d checks", round + 1, checks);
+    end
+
+    repeat (10) @(negedge clk);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $error("%0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule
