@@ -1,0 +1,706 @@
+// Register file testbench
+`timescale 1ns / 1ps
+
+module tb_regs;
+
+  localparam int NUM_PORTS = 1;
+  localparam int NUM_PEERS = 32;
+  localparam int SLOT_W = 10;
+  localparam int WATCHDOG_CYCLES = 200_000;
+
+  // Peer states
+  localparam int DISABLED = 0;
+  localparam int UP = 1;
+  localparam int DOWN = 2;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1 clk = ~clk;
+
+  // AXI4-Lite
+  logic [15:0] awaddr;
+  logic awvalid;
+  logic awready;
+  logic [31:0] wdata;
+  logic [3:0] wstrb;
+  logic wvalid;
+  logic wready;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [15:0] araddr;
+  logic arvalid;
+  logic arready;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+  logic rvalid;
+  logic rready;
+
+  // Side ports
+  logic cfg_enable;
+  logic [7:0] cfg_node_id;
+  logic [47:0] cfg_mac;
+  logic [31:0] cfg_ip;
+  logic [15:0] cfg_udp_port;
+  logic [12:0] cfg_mtu;
+  logic [15:0] cfg_hold;
+  logic [15:0] cfg_drr_quantum;
+  logic [23:0] cfg_rto;
+  logic [3:0] cfg_retry_limit;
+  logic [8:0] cfg_credit_max;
+  logic [15:0] cfg_credit_period;
+  logic [15:0] cfg_rx_throttle;
+  logic [15:0] cfg_irq_count;
+  logic [15:0] cfg_irq_time;
+  logic [63:0] cfg_sq_base;
+  logic [3:0] cfg_sq_size_log2;
+  logic [63:0] cfg_cq_base;
+  logic [3:0] cfg_cq_size_log2;
+  logic [15:0] sq_tail;
+  logic [15:0] cq_head;
+  logic sq_ring_reset;
+  logic cq_ring_reset;
+  logic [15:0] sq_head = 16'h1234;
+  logic [15:0] cq_tail = 16'h4321;
+  logic engine_idle = 1'b1;
+  logic irq_event = 1'b0;
+  logic irq;
+  logic [31:0] cnt_inc = '0;
+  logic [NUM_PEERS-1:0] peer_up;
+  logic [2*NUM_PEERS-1:0] peer_state;
+  logic [8*NUM_PEERS-1:0] peer_epoch;
+  logic peer_open_valid;
+  logic [7:0] peer_open_index;
+  logic peer_down_valid;
+  logic [7:0] peer_down_index;
+  logic hw_down_valid = 1'b0;
+  logic [7:0] hw_down_index = '0;
+  logic [NUM_PEERS-1:0] peer_busy = '0;
+  logic [7:0] peer_addr_index = '0;
+  logic [47:0] peer_addr_mac;
+  logic [31:0] peer_addr_ip;
+  logic [15:0] key_valid;
+  logic [16*12-1:0] key_tag;
+  logic [16*5-1:0] key_rights;
+  logic [16*64-1:0] key_base;
+  logic [16*32-1:0] key_length;
+
+  mr_regs #(
+      .NUM_PORTS(NUM_PORTS),
+      .DATA_W(512),
+      .NUM_PEERS(NUM_PEERS),
+      .SLOT_W(SLOT_W)
+  ) dut (
+      .clk(clk),
+      .rst(rst),
+      .s_axil_awaddr(awaddr),
+      .s_axil_awvalid(awvalid),
+      .s_axil_awready(awready),
+      .s_axil_wdata(wdata),
+      .s_axil_wstrb(wstrb),
+      .s_axil_wvalid(wvalid),
+      .s_axil_wready(wready),
+      .s_axil_bresp(bresp),
+      .s_axil_bvalid(bvalid),
+      .s_axil_bready(bready),
+      .s_axil_araddr(araddr),
+      .s_axil_arvalid(arvalid),
+      .s_axil_arready(arready),
+      .s_axil_rdata(rdata),
+      .s_axil_rresp(rresp),
+      .s_axil_rvalid(rvalid),
+      .s_axil_rready(rready),
+      .cfg_enable(cfg_enable),
+      .cfg_node_id(cfg_node_id),
+      .cfg_mac(cfg_mac),
+      .cfg_ip(cfg_ip),
+      .cfg_udp_port(cfg_udp_port),
+      .cfg_mtu(cfg_mtu),
+      .cfg_hold(cfg_hold),
+      .cfg_drr_quantum(cfg_drr_quantum),
+      .cfg_rto(cfg_rto),
+      .cfg_retry_limit(cfg_retry_limit),
+      .cfg_credit_max(cfg_credit_max),
+      .cfg_credit_period(cfg_credit_period),
+      .cfg_rx_throttle(cfg_rx_throttle),
+      .cfg_irq_count(cfg_irq_count),
+      .cfg_irq_time(cfg_irq_time),
+      .cfg_sq_base(cfg_sq_base),
+      .cfg_sq_size_log2(cfg_sq_size_log2),
+      .cfg_cq_base(cfg_cq_base),
+      .cfg_cq_size_log2(cfg_cq_size_log2),
+      .sq_tail(sq_tail),
+      .cq_head(cq_head),
+      .sq_ring_reset(sq_ring_reset),
+      .cq_ring_reset(cq_ring_reset),
+      .sq_head(sq_head),
+      .cq_tail(cq_tail),
+      .engine_idle(engine_idle),
+      .irq_event(irq_event),
+      .irq(irq),
+      .cnt_inc(cnt_inc),
+      .peer_up(peer_up),
+      .peer_state(peer_state),
+      .peer_epoch(peer_epoch),
+      .peer_open_valid(peer_open_valid),
+      .peer_open_index(peer_open_index),
+      .peer_down_valid(peer_down_valid),
+      .peer_down_index(peer_down_index),
+      .hw_down_valid(hw_down_valid),
+      .hw_down_index(hw_down_index),
+      .peer_busy(peer_busy),
+      .peer_addr_index(peer_addr_index),
+      .peer_addr_mac(peer_addr_mac),
+      .peer_addr_ip(peer_addr_ip),
+      .key_valid(key_valid),
+      .key_tag(key_tag),
+      .key_rights(key_rights),
+      .key_base(key_base),
+      .key_length(key_length)
+  );
+
+  longint cycle = 0;
+  int errors = 0;
+  int checks = 0;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  task automatic expect_eq(string what, longint got, longint want);
+    checks++;
+    if (got != want) fail($sformatf("%s: got %h, expected %h", what, got, want));
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
+  end
+
+  // Register model: reset value and implemented bits of every plain register
+  typedef struct {
+    int offset;
+    longint reset_value;
+    longint rw_mask;
+    string name;
+  } reg_t;
+
+  reg_t regs_table[$];
+  longint model[int];
+
+  initial begin
+    regs_table = '{
+        '{'h0000, 'h4D520001, 0, "ID"},
+        '{'h0004, (NUM_PEERS << 16) | (SLOT_W << 8) | NUM_PORTS, 0, "CAPS"},
+        '{'h0008, 0, 'h1, "CTRL"},
+        '{'h0010, 0, 'hFF, "NODE_ID"},
+        '{'h0014, 0, 'hFFFFFFFF, "MAC_LO"},
+        '{'h0018, 0, 'hFFFF, "MAC_HI"},
+        '{'h001C, 0, 'hFFFFFFFF, "IP_ADDR"},
+        '{'h0020, 4791, 'hFFFF, "UDP_PORT"},
+        '{'h0024, 4096, 'h1FFF, "MTU"},
+        '{'h0028, 64, 'hFFFF, "HOLD"},
+        '{'h002C, 4096, 'hFFFF, "DRR_QUANTUM"},
+        '{'h0030, 65536, 'hFFFFFF, "RTO"},
+        '{'h0034, 7, 'hF, "RETRY_LIMIT"},
+        '{'h0038, 256, 'h1FF, "CREDIT_MAX"},
+        '{'h003C, 1024, 'hFFFF, "CREDIT_PERIOD"},
+        '{'h0040, 12288, 'hFFFF, "RX_THROTTLE"},
+        '{'h0044, 1, 'hFFFF, "IRQ_COUNT"},
+        '{'h0048, 0, 'hFFFF, "IRQ_TIME"},
+        '{'h004C, 0, 0, "IRQ_STATUS"},
+        '{'h0050, 0, 'h1, "IRQ_ENABLE"},
+        '{'h0060, 0, 'hFFFFF000, "SQ_BASE_LO"},
+        '{'h0064, 0, 'hFFFFFFFF, "SQ_BASE_HI"},
+        '{'h0068, SLOT_W, 0, "SQ_SIZE"},
+        '{'h006C, 0, 'hFFFF, "SQ_TAIL"},
+        '{'h0080, 0, 'hFFFFF000, "CQ_BASE_LO"},
+        '{'h0084, 0, 'hFFFFFFFF, "CQ_BASE_HI"},
+        '{'h0088, SLOT_W, 0, "CQ_SIZE"},
+        '{'h008C, 0, 'hFFFF, "CQ_HEAD"}
+    };
+  end
+
+  // AXI4-Lite master
+  task automatic axil_write(input int addr, input longint data, input logic [3:0] strb = 4'hF);
+    int skew;
+    skew = $urandom_range(2, 0);
+    awaddr <= addr[15:0];
+    wdata  <= data[31:0];
+    wstrb  <= strb;
+    if (skew != 1) awvalid <= 1'b1;
+    if (skew != 2) wvalid <= 1'b1;
+    @(posedge clk);
+    awvalid <= 1'b1;
+    wvalid  <= 1'b1;
+    while (!(awvalid && awready)) @(posedge clk);
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= ($urandom_range(1, 0) == 1);
+    @(posedge clk);
+    while (!(bvalid && bready)) begin
+      bready <= ($urandom_range(2, 0) != 0);
+      @(posedge clk);
+    end
+    bready <= 1'b0;
+  endtask
+
+  task automatic axil_read(input int addr, output logic [31:0] data);
+    araddr  <= addr[15:0];
+    arvalid <= 1'b1;
+    @(posedge clk);
+    while (!(arvalid && arready)) @(posedge clk);
+    arvalid <= 1'b0;
+    rready  <= ($urandom_range(1, 0) == 1);
+    @(posedge clk);
+    while (!(rvalid && rready)) begin
+      rready <= ($urandom_range(2, 0) != 0);
+      @(posedge clk);
+    end
+    data = rdata;
+    rready <= 1'b0;
+  endtask
+
+  task automatic check_read(input string what, input int addr, input longint want);
+    logic [31:0] data;
+    axil_read(addr, data);
+    expect_eq($sformatf("%s (0x%04h)", what, addr), data, want);
+  endtask
+
+  // Peer pulse monitor
+  int open_q[$];
+  int down_q[$];
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (peer_open_valid) open_q.push_back(peer_open_index);
+      if (peer_down_valid) down_q.push_back(peer_down_index);
+    end
+  end
+
+  task automatic expect_pulses(input string what, input int opens[$], input int downs[$]);
+    repeat (3) @(posedge clk);
+    checks++;
+    if (open_q != opens || down_q != downs)
+      fail($sformatf(
+           "%s: open pulses %p down pulses %p, expected %p and %p",
+           what,
+           open_q,
+           down_q,
+           opens,
+           downs
+           ));
+    open_q.delete();
+    down_q.delete();
+  endtask
+
+  function automatic int peer_addr(input int peer, input int word);
+    return 'h1000 + 16 * peer + word;
+  endfunction
+
+  task automatic check_peer(input int peer, input int state, input int epoch);
+    check_read($sformatf("peer %0d state", peer), peer_addr(peer, 0), (epoch << 8) | state);
+    expect_eq($sformatf("peer %0d state port", peer), peer_state[2*peer+:2], state);
+    expect_eq($sformatf("peer %0d up port", peer), peer_up[peer], state == UP);
+    if (state == UP)
+      expect_eq($sformatf("peer %0d epoch port", peer), peer_epoch[8*peer+:8], epoch);
+  endtask
+
+  // Ring reset pulses
+  int sq_reset_pulses = 0;
+  int cq_reset_pulses = 0;
+
+  always @(posedge clk) begin
+    if (!rst && sq_ring_reset) sq_reset_pulses++;
+    if (!rst && cq_ring_reset) cq_reset_pulses++;
+  end
+
+  // Counter model
+  longint counter_model[32];
+  bit counting = 1'b0;
+  logic [31:0] extra_inc = '0;
+
+  always @(posedge clk) begin
+    if (!rst && counting) begin
+      logic [31:0] pulse;
+      pulse = {$urandom} & {$urandom};
+      cnt_inc <= pulse | extra_inc;
+      for (int c = 0; c < 32; c++)
+      if (pulse[c] && counter_model[c] != 'hFFFFFFFF) counter_model[c]++;
+    end else begin
+      cnt_inc <= extra_inc;
+    end
+  end
+
+  initial begin
+    logic [31:0] data;
+    int unmapped[$];
+
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b0;
+    bready  = 1'b0;
+    rready  = 1'b0;
+    awaddr  = '0;
+    araddr  = '0;
+    wdata   = '0;
+    wstrb   = '0;
+
+    // Access in the first cycle after reset: held by the master, then completes
+    $display("reset: access presented in the first cycle after reset");
+    repeat (4) @(posedge clk);
+    rst <= 1'b0;
+    awaddr <= 16'h0010;
+    wdata <= 32'h0000_00A5;
+    wstrb <= 4'hF;
+    awvalid <= 1'b1;
+    wvalid <= 1'b1;
+    araddr <= 16'h0000;
+    arvalid <= 1'b1;
+    @(posedge clk);
+    checks++;
+    if (awready || wready || arready) fail("ready high in the first cycle after reset");
+    fork
+      begin
+        while (!(awvalid && awready)) @(posedge clk);
+        awvalid <= 1'b0;
+        wvalid  <= 1'b0;
+        bready  <= 1'b1;
+        @(posedge clk);
+        while (!bvalid) @(posedge clk);
+        bready <= 1'b0;
+      end
+      begin
+        while (!(arvalid && arready)) @(posedge clk);
+        arvalid <= 1'b0;
+        rready  <= 1'b1;
+        @(posedge clk);
+        while (!rvalid) @(posedge clk);
+        expect_eq("ID read after reset", rdata, 'h4D520001);
+        rready <= 1'b0;
+      end
+    join
+    @(posedge clk);
+    check_read("NODE_ID written after reset", 'h0010, 'hA5);
+    axil_write('h0010, 0);
+
+    // Reset values
+    $display("reset values: %0d registers", regs_table.size());
+    foreach (regs_table[i]) begin
+      model[regs_table[i].offset] = regs_table[i].reset_value;
+      check_read(regs_table[i].name, regs_table[i].offset, regs_table[i].reset_value);
+    end
+    check_read("STATUS", 'h000C, 1);
+    check_read("SQ_HEAD", 'h0070, sq_head);
+    check_read("CQ_TAIL", 'h0090, cq_tail);
+    for (int c = 0; c < 32; c++) check_read("counter at reset", 'h0100 + 4 * c, 0);
+    for (int p = 0; p < NUM_PEERS; p++) check_peer(p, DISABLED, 0);
+    for (int k = 0; k < 16; k++)
+    for (int w = 0; w < 4; w++) check_read("key at reset", 'h2000 + 32 * k + 4 * w, 0);
+
+    // Read and write every plain register with random data and strobes
+    $display("read-write: random data and byte strobes");
+    for (int round = 0; round < 4; round++) begin
+      foreach (regs_table[i]) begin
+        longint value;
+        logic [3:0] strb;
+        longint merged;
+        if (regs_table[i].offset inside {'h0068, 'h0088, 'h004C}) continue;
+        value = {$urandom};
+        strb  = (round == 0) ? 4'hF : 4'($urandom_range(15, 0));
+        axil_write(regs_table[i].offset, value, strb);
+        merged = model[regs_table[i].offset];
+        for (int b = 0; b < 4; b++) if (strb[b]) merged[b*8+:8] = value[b*8+:8];
+        model[regs_table[i].offset] = merged & regs_table[i].rw_mask |
+            (model[regs_table[i].offset] & ~regs_table[i].rw_mask);
+        if (regs_table[i].rw_mask == 0) model[regs_table[i].offset] = regs_table[i].reset_value;
+        check_read(regs_table[i].name, regs_table[i].offset, model[regs_table[i].offset]);
+      end
+    end
+
+    // Configuration ports follow the registers
+    expect_eq("cfg_enable", cfg_enable, model['h0008]);
+    expect_eq("cfg_node_id", cfg_node_id, model['h0010]);
+    expect_eq("cfg_mac", cfg_mac, (model['h0018] << 32) | model['h0014]);
+    expect_eq("cfg_ip", cfg_ip, model['h001C]);
+    expect_eq("cfg_udp_port", cfg_udp_port, model['h0020]);
+    expect_eq("cfg_mtu", cfg_mtu, model['h0024]);
+    expect_eq("cfg_hold", cfg_hold, model['h0028]);
+    expect_eq("cfg_drr_quantum", cfg_drr_quantum, model['h002C]);
+    expect_eq("cfg_rto", cfg_rto, model['h0030]);
+    expect_eq("cfg_retry_limit", cfg_retry_limit, model['h0034]);
+    expect_eq("cfg_credit_max", cfg_credit_max, model['h0038]);
+    expect_eq("cfg_credit_period", cfg_credit_period, model['h003C]);
+    expect_eq("cfg_rx_throttle", cfg_rx_throttle, model['h0040]);
+    expect_eq("cfg_irq_count", cfg_irq_count, model['h0044]);
+    expect_eq("cfg_irq_time", cfg_irq_time, model['h0048]);
+    expect_eq("cfg_sq_base", cfg_sq_base, (model['h0064] << 32) | model['h0060]);
+    expect_eq("cfg_cq_base", cfg_cq_base, (model['h0084] << 32) | model['h0080]);
+    expect_eq("sq_tail", sq_tail, model['h006C]);
+    expect_eq("cq_head", cq_head, model['h008C]);
+
+    // Read-only registers and unmapped addresses
+    $display("read-only and unmapped addresses");
+    axil_write('h0000, 'h12345678);
+    axil_write('h0004, 'h12345678);
+    axil_write('h0070, 'hFFFF);
+    axil_write('h0090, 'hFFFF);
+    check_read("ID after write", 'h0000, 'h4D520001);
+    check_read("CAPS after write", 'h0004, (NUM_PEERS << 16) | (SLOT_W << 8) | NUM_PORTS);
+    check_read("SQ_HEAD after write", 'h0070, sq_head);
+    check_read("CQ_TAIL after write", 'h0090, cq_tail);
+    sq_head <= 16'hBEEF;
+    cq_tail <= 16'h0F0F;
+    engine_idle <= 1'b0;
+    check_read("SQ_HEAD follows input", 'h0070, 16'hBEEF);
+    check_read("CQ_TAIL follows input", 'h0090, 16'h0F0F);
+    check_read("STATUS busy", 'h000C, 0);
+    engine_idle <= 1'b1;
+    check_read("STATUS idle", 'h000C, 1);
+    unmapped = '{
+        'h0054,
+        'h0058,
+        'h0074,
+        'h0094,
+        'h00FC,
+        'h0180,
+        'h0FFC,
+        'h1000 + 16 * NUM_PEERS,
+        'h17F0,
+        'h2010,
+        'h21F0,
+        'h2200,
+        'h3000,
+        'hFFFC
+    };
+    foreach (unmapped[i]) begin
+      axil_write(unmapped[i], 'hFFFFFFFF);
+      check_read("unmapped", unmapped[i], 0);
+    end
+
+    // Ring sizes: a write pulses the ring reset and clears the pointers
+    $display("ring sizes and pointer reset");
+    axil_write('h006C, 'h0123);
+    axil_write('h008C, 'h0456);
+    axil_write('h0068, 6);
+    check_read("SQ_SIZE", 'h0068, 6);
+    check_read("SQ_TAIL cleared", 'h006C, 0);
+    check_read("CQ_HEAD kept", 'h008C, 'h0456);
+    expect_eq("cfg_sq_size_log2", cfg_sq_size_log2, 6);
+    expect_eq("sq ring reset pulses", sq_reset_pulses, 1);
+    expect_eq("cq ring reset pulses", cq_reset_pulses, 0);
+    axil_write('h0088, 4);
+    check_read("CQ_SIZE", 'h0088, 4);
+    check_read("CQ_HEAD cleared", 'h008C, 0);
+    expect_eq("cfg_cq_size_log2", cfg_cq_size_log2, 4);
+    expect_eq("cq ring reset pulses", cq_reset_pulses, 1);
+    axil_write('h0068, SLOT_W);
+    axil_write('h0088, SLOT_W);
+    check_read("SQ_SIZE back", 'h0068, SLOT_W);
+    check_read("CQ_SIZE back", 'h0088, SLOT_W);
+
+    // Interrupt
+    $display("interrupt status and enable");
+    axil_write('h0050, 1);
+    @(posedge clk);
+    irq_event <= 1'b1;
+    @(posedge clk);
+    irq_event <= 1'b0;
+    @(posedge clk);
+    expect_eq("irq after event", irq, 1);
+    check_read("IRQ_STATUS set", 'h004C, 1);
+    axil_write('h004C, 0);
+    check_read("IRQ_STATUS kept by a zero write", 'h004C, 1);
+    axil_write('h0050, 0);
+    @(posedge clk);
+    expect_eq("irq masked", irq, 0);
+    axil_write('h004C, 1);
+    check_read("IRQ_STATUS cleared", 'h004C, 0);
+    axil_write('h0050, 1);
+    @(posedge clk);
+    expect_eq("irq after clear", irq, 0);
+
+    // Counters: random increments, clear by write, saturation
+    $display("counters: random increments");
+    for (int c = 0; c < 32; c++) counter_model[c] = 0;
+    counting = 1'b1;
+    repeat (500) @(posedge clk);
+    counting = 1'b0;
+    repeat (2) @(posedge clk);
+    for (int c = 0; c < 32; c++) check_read("counter", 'h0100 + 4 * c, counter_model[c]);
+    axil_write('h0100 + 4 * 7, 'h5A5A5A5A);
+    axil_write('h0100 + 4 * 31, 0, 4'h0);
+    check_read("counter 7 cleared", 'h0100 + 4 * 7, 0);
+    check_read("counter 31 cleared", 'h0100 + 4 * 31, 0);
+    check_read("counter 8 kept", 'h0100 + 4 * 8, counter_model[8]);
+    $display("counters: saturation from a deposited value");
+    $assertoff(0, dut.u_regs_chk);
+    @(negedge clk);
+    dut.counter_reg[3] = 32'hFFFF_FFFD;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, dut.u_regs_chk);
+    extra_inc <= 32'h8;
+    repeat (5) @(posedge clk);
+    extra_inc <= '0;
+    check_read("counter 3 saturated", 'h0100 + 4 * 3, 'hFFFFFFFF);
+
+    // Key table
+    $display("key table");
+    for (int k = 0; k < 16; k++) begin
+      longint lo, hi, len, acc;
+      lo  = {$urandom};
+      hi  = {$urandom};
+      len = {$urandom};
+      acc = {$urandom};
+      axil_write('h2000 + 32 * k + 'h0, lo);
+      axil_write('h2000 + 32 * k + 'h4, hi);
+      axil_write('h2000 + 32 * k + 'h8, len);
+      axil_write('h2000 + 32 * k + 'hC, acc);
+      check_read("key base lo", 'h2000 + 32 * k, lo);
+      check_read("key base hi", 'h2000 + 32 * k + 4, hi);
+      check_read("key length", 'h2000 + 32 * k + 8, len);
+      check_read("key access", 'h2000 + 32 * k + 'hC, acc & 'h801F0FFF);
+      expect_eq("key_base port", key_base[64*k+:64], (hi << 32) | lo);
+      expect_eq("key_length port", key_length[32*k+:32], len);
+      expect_eq("key_tag port", key_tag[12*k+:12], acc & 'hFFF);
+      expect_eq("key_rights port", key_rights[5*k+:5], (acc >> 16) & 'h1F);
+      expect_eq("key_valid port", key_valid[k], (acc >> 31) & 1);
+    end
+
+    // Peer MAC and IP through registers and the lookup port
+    $display("peer addresses");
+    for (int p = 0; p < NUM_PEERS; p++) begin
+      axil_write(peer_addr(p, 4), 'h11000000 + p);
+      axil_write(peer_addr(p, 8), 'hABCD0000 + p);
+      axil_write(peer_addr(p, 12), 'h0A000000 + p);
+    end
+    axil_write(peer_addr(9, 4), 'h00EE0000, 4'b0100);
+    for (int p = 0; p < NUM_PEERS; p++) begin
+      longint mac_lo;
+      mac_lo = (p == 9) ? 'h11EE0009 : 'h11000000 + p;
+      check_read("peer MAC_LO", peer_addr(p, 4), mac_lo);
+      check_read("peer MAC_HI", peer_addr(p, 8), p);
+      check_read("peer IP", peer_addr(p, 12), 'h0A000000 + p);
+      @(posedge clk);
+      peer_addr_index <= p;
+      @(posedge clk);
+      @(negedge clk);
+      expect_eq("peer_addr_mac", peer_addr_mac, ((longint'(p)) << 32) | mac_lo);
+      expect_eq("peer_addr_ip", peer_addr_ip, 'h0A000000 + p);
+    end
+
+    // Peer state machine
+    $display("peers: DISABLED, UP and DOWN");
+    open_q.delete();
+    down_q.delete();
+    axil_write(peer_addr(3, 0), (8'h21 << 8) | DOWN);
+    axil_write(peer_addr(3, 0), (8'h21 << 8) | DISABLED);
+    expect_pulses("writes to a disabled peer", {}, {});
+    check_peer(3, DISABLED, 0);
+    axil_write(peer_addr(3, 0), (8'h21 << 8) | UP);
+    expect_pulses("disabled to up", '{3}, {});
+    check_peer(3, UP, 'h21);
+    axil_write(peer_addr(3, 0), (8'h22 << 8) | UP);
+    expect_pulses("up to up", {}, {});
+    check_peer(3, UP, 'h21);
+    axil_write(peer_addr(3, 0), DISABLED);
+    expect_pulses("up to disabled goes down", {}, '{3});
+    check_peer(3, DOWN, 'h21);
+    axil_write(peer_addr(3, 0), DOWN);
+    expect_pulses("down to down", {}, {});
+
+    // Leaving DOWN waits for the peer to be quiet
+    $display("peers: leaving DOWN waits for peer_busy");
+    peer_busy[3] <= 1'b1;
+    axil_write(peer_addr(3, 0), (8'h30 << 8) | UP);
+    repeat (100) @(posedge clk);
+    expect_pulses("busy peer stays down", {}, {});
+    check_peer(3, DOWN, 'h21);
+    axil_write(peer_addr(3, 0), (8'h31 << 8) | UP);
+    repeat (100) @(posedge clk);
+    check_peer(3, DOWN, 'h21);
+    peer_busy[3] <= 1'b0;
+    repeat (2 * NUM_PEERS) @(posedge clk);
+    expect_pulses("quiet peer goes up", '{3}, {});
+    check_peer(3, UP, 'h31);
+
+    axil_write(peer_addr(3, 0), DOWN);
+    expect_pulses("up to down", {}, '{3});
+    peer_busy[3] <= 1'b1;
+    axil_write(peer_addr(3, 0), (8'h40 << 8) | UP);
+    axil_write(peer_addr(3, 0), DISABLED);
+    peer_busy[3] <= 1'b0;
+    repeat (2 * NUM_PEERS) @(posedge clk);
+    expect_pulses("pending request replaced by disable", {}, {});
+    check_peer(3, DISABLED, 'h31);
+
+    // Hardware DOWN, also in the cycle of a register write
+    $display("peers: hardware DOWN");
+    axil_write(peer_addr(7, 0), (8'h07 << 8) | UP);
+    axil_write(peer_addr(8, 0), (8'h08 << 8) | UP);
+    expect_pulses("two peers up", '{7, 8}, {});
+    @(posedge clk);
+    hw_down_valid <= 1'b1;
+    hw_down_index <= 8'd12;
+    @(posedge clk);
+    hw_down_valid <= 1'b0;
+    expect_pulses("hardware down of a disabled peer", {}, {});
+    fork
+      axil_write(peer_addr(8, 0), DOWN);
+      begin
+        while (!(awvalid && awready)) @(posedge clk);
+        hw_down_valid <= 1'b1;
+        hw_down_index <= 8'd7;
+        @(posedge clk);
+        hw_down_valid <= 1'b0;
+      end
+    join
+    expect_pulses("hardware and register down together", {}, '{7, 8});
+    check_peer(7, DOWN, 'h07);
+    check_peer(8, DOWN, 'h08);
+    hw_down_valid <= 1'b1;
+    hw_down_index <= 8'd7;
+    @(posedge clk);
+    hw_down_valid <= 1'b0;
+    expect_pulses("hardware down of a down peer", {}, {});
+
+    // Several peers leaving DOWN at once
+    axil_write(peer_addr(7, 0), (8'h70 << 8) | UP);
+    axil_write(peer_addr(8, 0), (8'h80 << 8) | UP);
+    repeat (2 * NUM_PEERS) @(posedge clk);
+    checks++;
+    if (open_q.size() != 2) fail($sformatf("expected two open pulses, got %p", open_q));
+    open_q.delete();
+    check_peer(7, UP, 'h70);
+    check_peer(8, UP, 'h80);
+
+    // Reset in the middle of traffic returns every register to its reset value
+    $display("reset: in the middle of a write");
+    fork
+      axil_write('h0024, 1500);
+      begin
+        @(posedge clk);
+        rst <= 1'b1;
+      end
+    join_any
+    disable fork;
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+    check_read("MTU after reset", 'h0024, 4096);
+    check_read("counter 8 after reset", 'h0100 + 4 * 8, 0);
+    check_peer(7, DISABLED, 0);
+    expect_eq("irq after reset", irq, 0);
+
+    $display("end: %0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $error("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,4 @@
++incdir+${MR_ROOT}/rtl
+${MR_ROOT}/rtl/mr_wqe_decode.v
+${MR_ROOT}/dv/checkers/mr_wqe_decode_chk.sv
+${MR_ROOT}/dv/unit/wqe_decode/tb_wqe_decode.sv
