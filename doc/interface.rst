@@ -163,6 +163,12 @@ Offset   Name            Acc   Reset       Description
 0x2000   KEYS            RW    0           32 bytes a window, windows 0 to 15
 =======  ==============  ====  ==========  ================================================
 
+SQ_SIZE and CQ_SIZE values outside 4 to log2 of the ring slots are clamped to
+that range. Bits 11:0 of SQ_BASE_LO and CQ_BASE_LO read as zero, so the rings
+are always 4 KB aligned. When a counter clear and an increment fall in the
+same cycle, the clear wins. When the interrupt condition and a write of 1 to
+IRQ_STATUS fall in the same cycle, the interrupt stays pending.
+
 The ring pointers SQ_TAIL, SQ_HEAD, CQ_HEAD and CQ_TAIL are free-running
 16-bit counts. A ring position is the count modulo the ring size. The ring is
 empty when head equals tail and full when tail minus head equals the size.
@@ -217,7 +223,8 @@ Interrupt
 
 IRQ_STATUS[0] is set when IRQ_COUNT CQEs have been written since it was last
 set, or when IRQ_TIME cycles have passed since the first CQE written after it
-was last set. A zero in either register disables that condition. ``irq`` is
+was last set. A CQE counts as written when its write response returns, and
+CQEs written together in one beat count together. A zero in either register disables that condition. ``irq`` is
 IRQ_STATUS[0] and IRQ_ENABLE[0]. Software clears IRQ_STATUS[0] by writing 1.
 
 Peer table
@@ -252,7 +259,11 @@ DOWN              DISABLED         DISABLED once the peer is quiet
 DOWN              DOWN             ignored
 ================  ===============  ===============================================
 
-A peer is quiet when the requester has no frame descriptor for it in the
+A pending request takes effect at most one cycle per peer after the peer
+becomes quiet. A write of DOWN to a DOWN peer leaves a pending request in
+place. The MAC and IP words have no reset value and must be written before
+the peer is brought UP. A peer is quiet when the requester has no frame
+descriptor for it in the
 answered state, the responder has no accepted frame from it that has not
 completed, no RESP frame to it is queued or being built, and TX holds no frame
 or payload read for it. A pending request to leave DOWN is replaced by a later
@@ -359,7 +370,8 @@ in slot order, and then advances CQ_TAIL. It waits while the ring is full
 =======  ====  =========  ========================================================
 Bytes    Bits  Field      Description
 =======  ====  =========  ========================================================
-0–7            RESULT     original memory value for FADD and CAS, otherwise 0
+0–7            RESULT     original memory value for FADD and CAS with status OK,
+                          otherwise 0
 8–9            SLOT       slot number of the WQE
 10       3:0   OPCODE     the WQE's OPCODE field
 11       7:0   STATUS     completion status
