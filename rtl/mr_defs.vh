@@ -3,6 +3,9 @@
 // Included inside module bodies. Build-dependent sizes are module
 // parameters; everything here is the same in both builds.
 
+// Every module includes the whole set and uses only part of it
+/* verilator lint_off UNUSEDPARAM */
+
 // Fixed widths
 localparam integer MR_ADDR_W = 64;
 localparam integer MR_PSN_W = 24;
@@ -235,3 +238,5 @@ localparam integer MR_ACC_LOCAL_WRITE = 1;
 localparam integer MR_ACC_REMOTE_READ = 2;
 localparam integer MR_ACC_REMOTE_WRITE = 3;
 localparam integer MR_ACC_REMOTE_ATOMIC = 4;
+
+/* verilator lint_on UNUSEDPARAM */
