@@ -101,6 +101,383 @@ module mr_packer #(
     output wire                 packer_idle,
     output wire                 cnt_mem_error
 );
-`include "mr_defs.vh"
+  `include "mr_defs.vh"
+
+  localparam integer PEER_W = (NUM_PEERS > 1) ? $clog2(NUM_PEERS) : 1;
+  localparam integer UNIT_W = $clog2(PAYLOAD_BYTES / 16);
+  localparam integer ROW_W = $clog2(PAYLOAD_BYTES / (DATA_W / 8));
+  localparam integer FRAME_W = 5;
+  localparam integer REC_W = 1 + FRAME_W + SLOT_W + 4 + 13 + 16 + UNIT_W;
+  localparam integer REQ_W = 1 + FRAME_W + 64 + 13 + UNIT_W + 4;
+
+  wire [          8:0] mtu_units = cfg_mtu[12:4];
+
+  // Queues
+  wire                 pop_start;
+  wire                 pop_hold;
+  wire                 pop_take;
+  wire [   PEER_W-1:0] pop_peer;
+  wire                 pop_linked;
+  wire                 sel_nonempty;
+  wire [   SLOT_W-1:0] cur_slot;
+  wire [          3:0] cur_opcode;
+  wire [         12:0] cur_length;
+  wire [          1:0] cur_epoch;
+  wire [         15:0] cur_aseq;
+  wire [          8:0] cur_req_units;
+  wire [          8:0] cur_resp_units;
+  wire [NUM_PEERS-1:0] nonempty;
+  wire [NUM_PEERS-1:0] full;
+  wire [NUM_PEERS-1:0] expired;
+  wire                 append_busy;
+
+  mr_tx_queues #(
+      .NUM_PEERS(NUM_PEERS),
+      .PEER_W(PEER_W),
+      .SLOT_W(SLOT_W)
+  ) u_queues (
+      .clk(clk),
+      .rst(rst),
+      .cfg_hold(cfg_hold),
+      .mtu_units(mtu_units),
+      .peer_open_valid(peer_open_valid),
+      .peer_open_index(peer_open_index[PEER_W-1:0]),
+      .s_app_valid(s_app_valid),
+      .s_app_ready(s_app_ready),
+      .s_app_slot(s_app_slot),
+      .s_app_peer(s_app_peer[PEER_W-1:0]),
+      .s_app_opcode(s_app_opcode),
+      .s_app_length(s_app_length),
+      .s_app_epoch(s_app_epoch),
+      .s_app_aseq(s_app_aseq),
+      .pop_start(pop_start),
+      .pop_hold(pop_hold),
+      .pop_take(pop_take),
+      .pop_peer(pop_peer),
+      .pop_linked(pop_linked),
+      .sel_nonempty(sel_nonempty),
+      .cur_slot(cur_slot),
+      .cur_opcode(cur_opcode),
+      .cur_length(cur_length),
+      .cur_epoch(cur_epoch),
+      .cur_aseq(cur_aseq),
+      .cur_req_units(cur_req_units),
+      .cur_resp_units(cur_resp_units),
+      .nonempty(nonempty),
+      .full(full),
+      .expired(expired),
+      .append_busy(append_busy),
+      .s_walk_valid(s_walk_valid),
+      .s_walk_ready(s_walk_ready),
+      .s_walk_slot(s_walk_slot),
+      .s_walk_count(s_walk_count),
+      .m_walk_valid(m_walk_valid),
+      .m_walk_ready(m_walk_ready),
+      .m_walk_slot(m_walk_slot),
+      .m_walk_last(m_walk_last)
+  );
+
+  // Scheduler
+  wire              pick_valid;
+  wire [PEER_W-1:0] pick_peer;
+  wire              pick_flush;
+  wire              pick_take;
+  wire              close_valid;
+  wire [PEER_W-1:0] close_peer;
+  wire [      12:0] close_bytes;
+  wire              abort_valid;
+  wire [PEER_W-1:0] abort_peer;
+
+  mr_tx_sched #(
+      .NUM_PEERS(NUM_PEERS),
+      .PEER_W(PEER_W)
+  ) u_sched (
+      .clk(clk),
+      .rst(rst),
+      .cfg_drr_quantum(cfg_drr_quantum),
+      .nonempty(nonempty),
+      .full(full),
+      .expired(expired),
+      .peer_up(peer_up),
+      .rel_window_open(rel_window_open),
+      .fence_waiting(fence_waiting),
+      .peer_open_valid(peer_open_valid),
+      .peer_open_index(peer_open_index[PEER_W-1:0]),
+      .pick_valid(pick_valid),
+      .pick_peer(pick_peer),
+      .pick_flush(pick_flush),
+      .pick_take(pick_take),
+      .close_valid(close_valid),
+      .close_peer(close_peer),
+      .close_bytes(close_bytes),
+      .abort_valid(abort_valid),
+      .abort_peer(abort_peer)
+  );
+
+  // Formation
+  wire                 rec_valid;
+  wire                 rec_ready;
+  wire [    REC_W-1:0] rec_data;
+  wire                 release_valid;
+  wire [     UNIT_W:0] release_units;
+  wire                 frames_room;
+  wire                 alloc_valid;
+  wire                 done_valid;
+  wire [   PEER_W-1:0] done_peer;
+  wire                 push_valid;
+  wire [  FRAME_W-1:0] push_frame;
+  wire [         23:0] push_psn;
+  wire [   PEER_W-1:0] push_peer;
+  wire [          6:0] push_records;
+  wire [          8:0] push_units;
+  wire [    ROW_W-1:0] push_row;
+  wire [          1:0] push_epoch;
+  wire [NUM_PEERS-1:0] peer_frames_busy;
+  wire                 form_idle;
+  wire [          7:0] credit_used_sel;
+
+  mr_tx_form #(
+      .NUM_PEERS(NUM_PEERS),
+      .PEER_W(PEER_W),
+      .SLOT_W(SLOT_W),
+      .RESP_CREDIT(RESP_CREDIT),
+      .UNIT_W(UNIT_W),
+      .ROW_W(ROW_W),
+      .FRAME_W(FRAME_W),
+      .REC_W(REC_W)
+  ) u_form (
+      .clk(clk),
+      .rst(rst),
+      .mtu_units(mtu_units),
+      .epoch_cur(epoch_cur),
+      .form_next_ok(form_next_ok),
+      .peer_up(peer_up),
+      .peer_open_valid(peer_open_valid),
+      .peer_open_index(peer_open_index[PEER_W-1:0]),
+      .pick_valid(pick_valid),
+      .pick_peer(pick_peer),
+      .pick_flush(pick_flush),
+      .pick_take(pick_take),
+      .close_valid(close_valid),
+      .close_peer(close_peer),
+      .close_bytes(close_bytes),
+      .abort_valid(abort_valid),
+      .abort_peer(abort_peer),
+      .pop_start(pop_start),
+      .pop_hold(pop_hold),
+      .pop_take(pop_take),
+      .pop_peer(pop_peer),
+      .pop_linked(pop_linked),
+      .sel_nonempty(sel_nonempty),
+      .cur_slot(cur_slot),
+      .cur_opcode(cur_opcode),
+      .cur_length(cur_length),
+      .cur_epoch(cur_epoch),
+      .cur_aseq(cur_aseq),
+      .cur_req_units(cur_req_units),
+      .cur_resp_units(cur_resp_units),
+      .m_rec_valid(rec_valid),
+      .m_rec_ready(rec_ready),
+      .m_rec_data(rec_data),
+      .release_valid(release_valid),
+      .release_units(release_units),
+      .frames_room(frames_room),
+      .alloc_valid(alloc_valid),
+      .done_valid(done_valid),
+      .done_peer(done_peer),
+      .m_frm_valid(m_frm_valid),
+      .m_frm_ready(m_frm_ready),
+      .m_frm_peer(m_frm_peer),
+      .m_frm_head_slot(m_frm_head_slot),
+      .m_frm_count(m_frm_count),
+      .m_frm_resp_records(m_frm_resp_records),
+      .m_frm_epoch(m_frm_epoch),
+      .m_frm_flush(m_frm_flush),
+      .m_frm_psn(m_frm_psn),
+      .formed_valid(formed_valid),
+      .formed_epoch(formed_epoch),
+      .formed_count(formed_count),
+      .push_valid(push_valid),
+      .push_frame(push_frame),
+      .push_psn(push_psn),
+      .push_peer(push_peer),
+      .push_records(push_records),
+      .push_units(push_units),
+      .push_row(push_row),
+      .push_epoch(push_epoch),
+      .credit_ret_valid(credit_ret_valid),
+      .credit_ret_peer(credit_ret_peer[PEER_W-1:0]),
+      .credit_ret_records(credit_ret_records),
+      .peer_frames_busy(peer_frames_busy),
+      .form_idle(form_idle),
+      .credit_used_sel(credit_used_sel)
+  );
+
+  // Record writer
+  wire [            1:0] fetch_wr_en;
+  wire [2*(ROW_W-1)-1:0] fetch_wr_row;
+  wire [   2*DATA_W-1:0] fetch_wr_data;
+  wire [ 2*DATA_W/8-1:0] fetch_wr_be;
+  wire [            1:0] build_wr_en;
+  wire [2*(ROW_W-1)-1:0] build_wr_row;
+  wire [   2*DATA_W-1:0] build_wr_data;
+  wire [ 2*DATA_W/8-1:0] build_wr_be;
+  wire                   req_valid;
+  wire                   req_ready;
+  wire [      REQ_W-1:0] req_data;
+  wire                   build_busy;
+
+  mr_tx_build #(
+      .DATA_W (DATA_W),
+      .SLOT_W (SLOT_W),
+      .UNIT_W (UNIT_W),
+      .ROW_W  (ROW_W),
+      .FRAME_W(FRAME_W),
+      .REC_W  (REC_W),
+      .REQ_W  (REQ_W)
+  ) u_build (
+      .clk(clk),
+      .rst(rst),
+      .s_rec_valid(rec_valid),
+      .s_rec_ready(rec_ready),
+      .s_rec_data(rec_data),
+      .m_img_valid(m_img_valid),
+      .m_img_ready(m_img_ready),
+      .m_img_slot(m_img_slot),
+      .img_rvalid(img_rvalid),
+      .img_rdata(img_rdata),
+      .bank_busy(fetch_wr_en),
+      .wr_en(build_wr_en),
+      .wr_row(build_wr_row),
+      .wr_data(build_wr_data),
+      .wr_be(build_wr_be),
+      .m_req_valid(req_valid),
+      .m_req_ready(req_ready),
+      .m_req_data(req_data),
+      .busy(build_busy)
+  );
+
+  // Payload reads
+  wire               issued_valid;
+  wire [FRAME_W-1:0] issued_frame;
+  wire               inc_valid;
+  wire [FRAME_W-1:0] inc_frame;
+  wire               dec_valid;
+  wire [FRAME_W-1:0] dec_frame;
+  wire               fetch_busy;
+
+  mr_payload_fetch #(
+      .DATA_W (DATA_W),
+      .RD_TAGS(RD_TAGS),
+      .UNIT_W (UNIT_W),
+      .ROW_W  (ROW_W),
+      .FRAME_W(FRAME_W),
+      .REQ_W  (REQ_W)
+  ) u_fetch (
+      .clk(clk),
+      .rst(rst),
+      .s_req_valid(req_valid),
+      .s_req_ready(req_ready),
+      .s_req_data(req_data),
+      .m_rd_arvalid(m_rd_arvalid),
+      .m_rd_arready(m_rd_arready),
+      .m_rd_araddr(m_rd_araddr),
+      .m_rd_arlen(m_rd_arlen),
+      .m_rd_arid(m_rd_arid),
+      .m_rd_rvalid(m_rd_rvalid),
+      .m_rd_rready(m_rd_rready),
+      .m_rd_rdata(m_rd_rdata),
+      .m_rd_rid(m_rd_rid),
+      .m_rd_rlast(m_rd_rlast),
+      .m_rd_rresp(m_rd_rresp),
+      .issued_valid(issued_valid),
+      .issued_frame(issued_frame),
+      .inc_valid(inc_valid),
+      .inc_frame(inc_frame),
+      .dec_valid(dec_valid),
+      .dec_frame(dec_frame),
+      .wr_en(fetch_wr_en),
+      .wr_row(fetch_wr_row),
+      .wr_data(fetch_wr_data),
+      .wr_be(fetch_wr_be),
+      .cnt_mem_error(cnt_mem_error),
+      .busy(fetch_busy)
+  );
+
+  // Frame stream
+  wire table_empty;
+  wire held_offer;
+
+  mr_tx_out #(
+      .DATA_W(DATA_W),
+      .NUM_PEERS(NUM_PEERS),
+      .PEER_W(PEER_W),
+      .UNIT_W(UNIT_W),
+      .ROW_W(ROW_W),
+      .FRAME_W(FRAME_W)
+  ) u_out (
+      .clk(clk),
+      .rst(rst),
+      .epoch_cur(epoch_cur),
+      .peer_up(peer_up),
+      .alloc_valid(alloc_valid),
+      .frames_room(frames_room),
+      .push_valid(push_valid),
+      .push_frame(push_frame),
+      .push_psn(push_psn),
+      .push_peer(push_peer),
+      .push_records(push_records),
+      .push_units(push_units),
+      .push_row(push_row),
+      .push_epoch(push_epoch),
+      .issued_valid(issued_valid),
+      .issued_frame(issued_frame),
+      .inc_valid(inc_valid),
+      .inc_frame(inc_frame),
+      .dec_valid(dec_valid),
+      .dec_frame(dec_frame),
+      .fetch_wr_en(fetch_wr_en),
+      .fetch_wr_row(fetch_wr_row),
+      .fetch_wr_data(fetch_wr_data),
+      .fetch_wr_be(fetch_wr_be),
+      .build_wr_en(build_wr_en),
+      .build_wr_row(build_wr_row),
+      .build_wr_data(build_wr_data),
+      .build_wr_be(build_wr_be),
+      .release_valid(release_valid),
+      .release_units(release_units),
+      .done_valid(done_valid),
+      .done_peer(done_peer),
+      .m_frame_valid(m_frame_valid),
+      .m_frame_ready(m_frame_ready),
+      .m_frame_peer(m_frame_peer),
+      .m_frame_psn(m_frame_psn),
+      .m_frame_records(m_frame_records),
+      .m_frame_bytes(m_frame_bytes),
+      .m_body_valid(m_body_valid),
+      .m_body_ready(m_body_ready),
+      .m_body_data(m_body_data),
+      .m_body_last(m_body_last),
+      .table_empty(table_empty),
+      .held_offer(held_offer)
+  );
+
+  assign peer_tx_busy = nonempty | peer_frames_busy | {NUM_PEERS{append_busy}};
+  assign packer_idle = !append_busy && !(|nonempty) && form_idle && table_empty && !build_busy &&
+                       !fetch_busy;
+
+  // Inputs this lane does not use
+  wire unused_ok = &{
+    1'b0,
+    cfg_enable,
+    cfg_mtu[3:0],
+    peer_down_valid,
+    peer_down_index,
+    peer_open_index[7:PEER_W],
+    s_app_peer[7:PEER_W],
+    credit_ret_peer[7:PEER_W],
+    held_offer,
+    credit_used_sel
+  };
 
 endmodule

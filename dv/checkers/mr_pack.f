@@ -1,0 +1,1 @@
+${MR_ROOT}/dv/checkers/mr_packer_chk.sv
