@@ -9,6 +9,7 @@ SMALL_F := rtl/mr_small.f
 SMALL_TOP := mr_engine_small
 
 include tools/tools.mk
+include syn/synth.mk
 
 .PHONY: all lint test elab model clean
 
