@@ -7,3 +7,7 @@ SIM_RANDINIT := --two-state=random:@SEED@ --two-state-module @MODULE@
 
 # Elaboration check: no latch, loop, undriven or multiply driven net
 ELAB_CHECK := gatesyn lint --rules chip --no-latches
+
+# Synthesis: script and report of one top
+SYNTH_RUN = gatesyn $(MR_ROOT)/tools/synth.tcl
+SYNTH_REPORT = sh $(MR_ROOT)/tools/synth_report.sh
