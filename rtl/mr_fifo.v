@@ -2,7 +2,8 @@
 module mr_fifo #(
     parameter integer WIDTH = 32,
     parameter integer DEPTH = 16,
-    parameter integer ADDR_W = 4
+    parameter integer ADDR_W = 4,
+    parameter integer FLOP_MAX_BITS = 4096
 ) (
     input wire clk,
     input wire rst,
@@ -18,36 +19,119 @@ module mr_fifo #(
     output wire [ADDR_W:0] count
 );
 
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
-  reg [ADDR_W:0] wr_ptr_reg;
-  reg [ADDR_W:0] rd_ptr_reg;
+  localparam USE_RAM = (WIDTH * DEPTH > FLOP_MAX_BITS);
+
   reg [ADDR_W:0] count_reg;
 
   wire push = s_valid && s_ready;
   wire pop = m_valid && m_ready;
 
   assign s_ready = (count_reg != DEPTH[ADDR_W:0]);
-  assign m_valid = (count_reg != {(ADDR_W + 1) {1'b0}});
-  assign m_data  = mem[rd_ptr_reg[ADDR_W-1:0]];
   assign count   = count_reg;
 
-  // Storage
-  always @(posedge clk) begin
-    if (push) mem[wr_ptr_reg[ADDR_W-1:0]] <= s_data;
-  end
-
-  // Pointers and count
+  // Total occupancy
   always @(posedge clk) begin
     if (rst) begin
-      wr_ptr_reg <= {(ADDR_W + 1) {1'b0}};
-      rd_ptr_reg <= {(ADDR_W + 1) {1'b0}};
-      count_reg  <= {(ADDR_W + 1) {1'b0}};
-    end else begin
-      if (push) wr_ptr_reg <= wr_ptr_reg + 1'b1;
-      if (pop) rd_ptr_reg <= rd_ptr_reg + 1'b1;
-      if (push && !pop) count_reg <= count_reg + 1'b1;
-      else if (pop && !push) count_reg <= count_reg - 1'b1;
+      count_reg <= {(ADDR_W + 1) {1'b0}};
+    end else if (push && !pop) begin
+      count_reg <= count_reg + 1'b1;
+    end else if (pop && !push) begin
+      count_reg <= count_reg - 1'b1;
     end
   end
+
+  generate
+    if (!USE_RAM) begin : g_flops
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [ADDR_W-1:0] wr_ptr_reg;
+      reg [ADDR_W-1:0] rd_ptr_reg;
+
+      assign m_valid = (count_reg != {(ADDR_W + 1) {1'b0}});
+      assign m_data  = mem[rd_ptr_reg];
+
+      // Storage
+      always @(posedge clk) begin
+        if (push) mem[wr_ptr_reg] <= s_data;
+      end
+
+      // Pointers
+      always @(posedge clk) begin
+        if (rst) begin
+          wr_ptr_reg <= {ADDR_W{1'b0}};
+          rd_ptr_reg <= {ADDR_W{1'b0}};
+        end else begin
+          if (push) wr_ptr_reg <= wr_ptr_reg + 1'b1;
+          if (pop) rd_ptr_reg <= rd_ptr_reg + 1'b1;
+        end
+      end
+    end else begin : g_ram
+      // Large FIFOs keep their entries in a RAM with a registered read, so
+      // the head is prefetched into a two-entry output queue.
+      reg [ADDR_W-1:0] wr_ptr_reg;
+      reg [ADDR_W-1:0] rd_ptr_reg;
+      reg [ADDR_W:0] stored_reg;
+      reg fetch_reg;
+      reg [WIDTH-1:0] out_data_reg[0:1];
+      reg out_head_reg;
+      reg [1:0] out_count_reg;
+      wire [WIDTH-1:0] ram_data;
+
+      // Fetch while the output queue has room for the word in flight
+      wire [2:0] out_planned = {1'b0, out_count_reg} + {2'b00, fetch_reg};
+      wire fetch = (stored_reg != {(ADDR_W + 1) {1'b0}}) &&
+          ((out_planned < 3'd2) || ((out_planned == 3'd2) && pop));
+      wire out_push = fetch_reg;
+      wire [0:0] out_tail = out_head_reg + out_count_reg[0];
+
+      assign m_valid = (out_count_reg != 2'd0);
+      assign m_data  = out_data_reg[out_head_reg];
+
+      mr_ram_1r1w #(
+          .WIDTH (WIDTH),
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W)
+      ) u_ram (
+          .clk(clk),
+          .wr_en(push),
+          .wr_addr(wr_ptr_reg),
+          .wr_data(s_data),
+          .rd_en(fetch),
+          .rd_addr(rd_ptr_reg),
+          .rd_data(ram_data)
+      );
+
+      // RAM pointers and fetch
+      always @(posedge clk) begin
+        if (rst) begin
+          wr_ptr_reg <= {ADDR_W{1'b0}};
+          rd_ptr_reg <= {ADDR_W{1'b0}};
+          stored_reg <= {(ADDR_W + 1) {1'b0}};
+          fetch_reg  <= 1'b0;
+        end else begin
+          if (push) wr_ptr_reg <= wr_ptr_reg + 1'b1;
+          if (fetch) rd_ptr_reg <= rd_ptr_reg + 1'b1;
+          if (push && !fetch) stored_reg <= stored_reg + 1'b1;
+          else if (fetch && !push) stored_reg <= stored_reg - 1'b1;
+          fetch_reg <= fetch;
+        end
+      end
+
+      // Output queue
+      always @(posedge clk) begin
+        if (out_push) out_data_reg[out_tail] <= ram_data;
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          out_head_reg  <= 1'b0;
+          out_count_reg <= 2'd0;
+        end else begin
+          if (pop) out_head_reg <= out_head_reg + 1'b1;
+          if (out_push && !pop) out_count_reg <= out_count_reg + 1'b1;
+          else if (pop && !out_push) out_count_reg <= out_count_reg - 1'b1;
+        end
+      end
+    end
+  endgenerate
 
 endmodule

@@ -1,4 +1,5 @@
 +incdir+${MR_ROOT}/rtl
+${MR_ROOT}/rtl/mr_ram_1r1w.v
 ${MR_ROOT}/rtl/mr_fifo.v
 ${MR_ROOT}/rtl/mr_issue_window.v
 ${MR_ROOT}/dv/checkers/mr_issue_window_chk.sv
