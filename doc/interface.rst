@@ -215,7 +215,7 @@ Index  Name                  Counts
 29     MEM_ERRORS            AXI4 responses other than OKAY
 =====  ====================  ======================================================
 
-Counters 16, 17, 18, 19, 26 and 27 count events of features that are not
+Counters 17, 18, 19, 26 and 27 count events of features that are not
 built in this release and stay at zero.
 
 Interrupt

@@ -629,6 +629,7 @@ module mr_lane #(
   wire              resp_body_last;
   wire [NUM_PEERS-1:0] peer_resp_busy;
   wire              resp_idle;
+  wire              resp_dup_no_space;
   wire              resp_mem_error;
 
   mr_resp_build #(
@@ -680,6 +681,7 @@ module mr_lane #(
       .m_body_last(resp_body_last),
       .peer_resp_busy(peer_resp_busy),
       .resp_idle(resp_idle),
+      .cnt_dup_no_space(resp_dup_no_space),
       .cnt_mem_error(resp_mem_error)
   );
 
@@ -951,7 +953,7 @@ module mr_lane #(
     cnt_lane[MR_CNT_RX_DUP_RESP] = rx_cnt_inc[MR_CNT_RX_DUP_RESP] | rel_dup_resp;
     cnt_lane[MR_CNT_RX_STRAY_RESP] = rx_cnt_inc[MR_CNT_RX_STRAY_RESP] | rel_stray_resp;
     cnt_lane[MR_CNT_RX_DUP_NO_SPACE] = rx_cnt_inc[MR_CNT_RX_DUP_NO_SPACE] |
-        responder_dup_no_space;
+        responder_dup_no_space | resp_dup_no_space;
     cnt_lane[MR_CNT_TX_REQ] = tx_cnt_req;
     cnt_lane[MR_CNT_TX_RESP] = tx_cnt_resp;
     cnt_lane[MR_CNT_TX_ACK] = tx_cnt_ack;

@@ -1,2 +1,3 @@
 ${MR_ROOT}/rtl/mr_responder.v
 ${MR_ROOT}/rtl/mr_resp_build.v
+${MR_ROOT}/rtl/mr_resp_read.v

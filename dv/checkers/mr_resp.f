@@ -1,0 +1,3 @@
+${MR_ROOT}/dv/checkers/mr_responder_chk.sv
+${MR_ROOT}/dv/checkers/mr_resp_build_chk.sv
+${MR_ROOT}/dv/checkers/mr_resp_read_chk.sv
