@@ -512,6 +512,10 @@ module mr_lane #(
   wire [         23:0] ack_rd_psn;
   wire [         63:0] ack_rd_sack;
   wire [NUM_PEERS-1:0] src_busy;
+  wire                 ack_req_valid;
+  wire [          7:0] ack_req_peer;
+  wire                 ack_send_valid;
+  wire [          7:0] ack_send_peer;
 
   mr_rx_window #(
       .NUM_PEERS(NUM_PEERS)
@@ -532,12 +536,14 @@ module mr_lane #(
       .ack_rd_peer(ack_rd_peer),
       .ack_rd_psn(ack_rd_psn),
       .ack_rd_sack(ack_rd_sack),
+      .s_ackreq_valid(ack_req_valid),
+      .s_ackreq_peer(ack_req_peer),
+      .m_ackreq_valid(ack_send_valid),
+      .m_ackreq_peer(ack_send_peer),
       .src_busy(src_busy)
   );
 
   // Responder
-  wire              ack_req_valid;
-  wire [       7:0] ack_req_peer;
   wire              desc_valid;
   wire              desc_ready;
   wire [       7:0] desc_src;
@@ -836,8 +842,8 @@ module mr_lane #(
       .peer_addr_index(peer_addr_index),
       .peer_addr_mac(peer_addr_mac),
       .peer_addr_ip(peer_addr_ip),
-      .ack_req_valid(ack_req_valid),
-      .ack_req_peer(ack_req_peer),
+      .ack_req_valid(ack_send_valid),
+      .ack_req_peer(ack_send_peer),
       .ack_rd_peer(ack_rd_peer),
       .ack_rd_psn(ack_rd_psn),
       .ack_rd_sack(ack_rd_sack),

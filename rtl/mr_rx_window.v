@@ -26,6 +26,12 @@ module mr_rx_window #(
     output wire [23:0] ack_rd_psn,
     output wire [63:0] ack_rd_sack,
 
+    // ACK requests, released once the source's ACK state has settled
+    input  wire       s_ackreq_valid,
+    input  wire [7:0] s_ackreq_peer,
+    output wire       m_ackreq_valid,
+    output wire [7:0] m_ackreq_peer,
+
     output wire [NUM_PEERS-1:0] src_busy
 );
   `include "mr_defs.vh"
@@ -258,6 +264,50 @@ module mr_rx_window #(
       dirty_reg <= dirty_next;
     end
   end
+
+  // Hold each ACK request until no completion or advance of its source is
+  // pending. The ACK is built from the state that TX reads afterwards, so an
+  // early release would send a stale ACK PSN and lose the acknowledgment.
+  reg [NUM_PEERS-1:0] want_reg;
+  reg [NUM_PEERS-1:0] unsettled;
+  reg [NUM_PEERS-1:0] release_mask;
+  reg release_valid;
+  reg [SRC_W-1:0] release_src;
+  reg ackreq_valid_reg;
+  reg [SRC_W-1:0] ackreq_src_reg;
+  integer r;
+
+  always @* begin
+    unsettled = dirty_reg;
+    if (adv_r_valid_reg) unsettled[adv_r_src_reg] = 1'b1;
+    if (adv_w_valid_reg) unsettled[adv_w_src_reg] = 1'b1;
+    if (cmp_valid) unsettled[cmp_idx_src] = 1'b1;
+    release_mask = want_reg & ~unsettled;
+    release_valid = 1'b0;
+    release_src = {SRC_W{1'b0}};
+    for (r = NUM_PEERS - 1; r >= 0; r = r - 1) begin
+      if (release_mask[r]) begin
+        release_valid = 1'b1;
+        release_src = r[SRC_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      want_reg <= {NUM_PEERS{1'b0}};
+      ackreq_valid_reg <= 1'b0;
+    end else begin
+      if (release_valid) want_reg[release_src] <= 1'b0;
+      if (s_ackreq_valid && ({24'd0, s_ackreq_peer} < NUM_PEERS)) want_reg[s_ackreq_peer[SRC_W-1:0]] <= 1'b1;
+      if (peer_open_valid) want_reg[open_src] <= 1'b0;
+      ackreq_valid_reg <= release_valid && !(peer_open_valid && open_src == release_src);
+    end
+    ackreq_src_reg <= release_src;
+  end
+
+  assign m_ackreq_valid = ackreq_valid_reg;
+  assign m_ackreq_peer = {{(8 - SRC_W) {1'b0}}, ackreq_src_reg};
 
   // Read the ACK state
   wire [ SRC_W-1:0] rd_src = ack_rd_peer[SRC_W-1:0];
