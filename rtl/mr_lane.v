@@ -264,6 +264,7 @@ module mr_lane #(
   assign wr_bready[MR_WRC_ATOMIC] = 1'b1;
 
   // Packer to reliability
+  wire              resp_held;
   wire              frm_valid;
   wire              frm_ready;
   wire [       7:0] frm_peer;
@@ -330,7 +331,7 @@ module mr_lane #(
       .s_app_epoch(s_app_epoch),
       .s_app_aseq(s_app_aseq),
       .epoch_cur(epoch_cur),
-      .form_next_ok(form_next_ok),
+      .form_next_ok(form_next_ok && !resp_held),
       .fence_waiting(fence_waiting),
       .formed_valid(formed_valid),
       .formed_epoch(formed_epoch),
@@ -764,6 +765,8 @@ module mr_lane #(
       .retired_valid(retired_valid),
       .retired_epoch(retired_epoch),
       .retired_count(retired_count),
+      .epoch_cur(epoch_cur),
+      .resp_held(resp_held),
       .peer_answered_busy(peer_answered_busy),
       .rel_idle(rel_idle),
       .cnt_bad_ack(rel_bad_ack),

@@ -80,6 +80,10 @@ module mr_reliability #(
     output wire [1:0] retired_epoch,
     output wire [6:0] retired_count,
 
+    // Frames with responses still outstanding in the released epoch
+    input  wire [1:0] epoch_cur,
+    output wire       resp_held,
+
     output wire [NUM_PEERS-1:0] peer_answered_busy,
     output wire                 rel_idle,
     output wire                 cnt_bad_ack,
@@ -729,6 +733,30 @@ module mr_reliability #(
       credit_records_reg <= walk_resp;
     end
   end
+
+  // Count frames with responses by epoch tag. A next-epoch PUT may read a
+  // buffer that one of these GETs is landing in, so next-epoch formation
+  // waits until the released epoch has none left.
+  localparam integer HELD_W = 14;
+  reg [HELD_W-1:0] held_count[0:3];
+  wire held_inc = frm_fire && (s_frm_resp_records != 7'd0);
+  wire held_dec = walk_end && (walk_resp != 7'd0);
+  integer e;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (e = 0; e < 4; e = e + 1) held_count[e] <= {HELD_W{1'b0}};
+    end else begin
+      for (e = 0; e < 4; e = e + 1) begin
+        if ((held_inc && s_frm_epoch == e[1:0]) && !(held_dec && walk_epoch == e[1:0]))
+          held_count[e] <= held_count[e] + 1'b1;
+        else if (!(held_inc && s_frm_epoch == e[1:0]) && (held_dec && walk_epoch == e[1:0]))
+          held_count[e] <= held_count[e] - 1'b1;
+      end
+    end
+  end
+
+  assign resp_held = (held_count[epoch_cur] != {HELD_W{1'b0}});
 
   assign m_walk_valid = (walk_state == K_REQ);
   assign m_walk_slot = walk_head;

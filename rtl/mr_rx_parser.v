@@ -666,7 +666,8 @@ module mr_rx_parser #(
     end
   end
 
-  assign s_axis_rx_tready = tready_reg;
+  // Gate with reset so that no beat is taken in the cycle reset rises
+  assign s_axis_rx_tready = tready_reg && !rst;
 
   // Merge counter events
   reg [31:0] cnt_reg;

@@ -139,6 +139,8 @@ module tb_reliability;
       .retired_valid(retired_valid),
       .retired_epoch(retired_epoch),
       .retired_count(retired_count),
+      .epoch_cur(2'd0),
+      .resp_held(),
       .peer_answered_busy(peer_answered_busy),
       .rel_idle(rel_idle),
       .cnt_bad_ack(cnt_bad_ack),
