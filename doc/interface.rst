@@ -601,7 +601,9 @@ FENCE WQE to the next. The rules are:
 * CQEs are written in ring order, exactly one per WQE.
 * No request of a fence epoch is sent before every request of earlier epochs
   has retired (been acknowledged or answered). Its frames may already be
-  formed and their payload read.
+  formed and their payload read, but only once every GET of the epochs
+  before it has landed, so a PUT after a fence reads a local buffer after an
+  earlier GET has written it.
 * Requests to one destination leave in ring order, but the responder may
   execute the records of several frames in any order.
 
