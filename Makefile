@@ -11,7 +11,7 @@ SMALL_TOP := mr_engine_small
 include tools/tools.mk
 include syn/synth.mk
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab model mutants clean
 
 all: lint test elab
 
@@ -35,6 +35,12 @@ elab:
 	$(ELAB_CHECK) --top $(SMALL_TOP) -f $(SMALL_F) > $(BUILD)/elab/$(SMALL_TOP).log 2>&1 || \
 	  { tail -40 $(BUILD)/elab/$(SMALL_TOP).log; exit 1; }
 	@echo "elab: $(SMALL_TOP) passed"
+
+# Deliberate test bugs, one test each; MUTANT_UNITS limits the run
+MUTANT_UNITS ?=
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	python3 dv/mutants/mutants.py run '$(SIM_RUN)' '$(SIM_ELAB)' dv/tests.list '$(MUTANT_UNITS)'
 
 # Protocol models, outside CI
 MODELS := $(basename $(notdir $(wildcard model/*.m)))

@@ -1,0 +1,228 @@
+#!/usr/bin/env python3
+"""Deliberate test bugs: draw RTL lines, apply one fault each to a copy, run."""
+
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "table.csv")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "result"]
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    ("<=", ">"),
+    (">=", "<"),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    (" + 1'b1", " - 1'b1"),
+    (" + 1", " + 2"),
+    (" - 1", " - 2"),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("!", ""),
+    ("~", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|else|case|valid|ready|state|count|full|empty|last|done|busy|"
+    r"epoch|credit|ptr|head|tail|pending|grant|_reg\s*<=\s*1'b)", re.I)
+
+
+def rtl_lines(units):
+    """Candidate lines: assignments and conditions inside unit bodies."""
+    out = []
+    for unit, files in units.items():
+        for rel in files:
+            path = os.path.join(ROOT, rel)
+            with open(path) as handle:
+                text = handle.readlines()
+            in_ports = True
+            for number, line in enumerate(text, 1):
+                stripped = line.strip()
+                if stripped.startswith(");"):
+                    in_ports = False
+                    continue
+                if in_ports or not stripped or stripped.startswith("//"):
+                    continue
+                if stripped.startswith(("localparam", "wire ", "reg ", "input",
+                                        "output", "integer", "genvar", "`", "for ")):
+                    continue
+                if mutate(line)[0] is None:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(line) else "data"
+                out.append((unit, kind, rel, number, line.rstrip("\n")))
+    return out
+
+
+def comparison_at(line, index):
+    """A '<=' inside parentheses is a comparison, elsewhere an assignment."""
+    depth = 0
+    for char in line[:index]:
+        if char == "(":
+            depth += 1
+        elif char == ")":
+            depth -= 1
+    return depth > 0
+
+
+def mutate(line):
+    code = line.split("//")[0]
+    for old, new in OPERATORS:
+        start = 0
+        while True:
+            index = code.find(old, start)
+            if index < 0:
+                break
+            start = index + 1
+            if old in ("<=", " < ", " > ", ">=") and not comparison_at(code, index):
+                continue
+            if old in (" < ", " > ") and code[index:index + len(old) + 1].endswith("="):
+                continue
+            if old == "!" and code[index:index + 2] == "!=":
+                continue
+            return line[:index] + new + line[index + len(old):], old, new
+    return None, None, None
+
+
+def draw(spec_path, count, seed):
+    """Draw lines with shuf, half control and half data, and write the table."""
+    units = {}
+    tests = {}
+    with open(spec_path) as handle:
+        for row in handle:
+            row = row.strip()
+            if not row or row.startswith("#"):
+                continue
+            unit, test, *files = row.split()
+            units[unit] = files
+            tests[unit] = test
+    candidates = rtl_lines(units)
+    listing = os.path.join(ROOT, "build", "mutants", "candidates.txt")
+    os.makedirs(os.path.dirname(listing), exist_ok=True)
+    with open(listing, "w") as handle:
+        for index, cand in enumerate(candidates):
+            handle.write("%d\n" % index)
+    source = os.path.join(ROOT, "build", "mutants", "seed.bin")
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    order = subprocess.run(["shuf", "--random-source=" + source, listing],
+                           check=True, capture_output=True, text=True).stdout.split()
+    rows = []
+    existing = read_table()
+    next_id = len(existing) + 1
+    taken = {(r["file"], r["line"]) for r in existing}
+    want = {"control": count // 2, "data": count - count // 2}
+    per_unit = {}
+    limit = max(2, (count + len(units) - 1) // len(units) + 1)
+    for index in order:
+        unit, kind, rel, number, line = candidates[int(index)]
+        if want[kind] == 0 or (rel, str(number)) in taken:
+            continue
+        if per_unit.get(unit, 0) >= limit:
+            continue
+        new, old_op, new_op = mutate(line)
+        if new is None:
+            continue
+        rows.append({"id": "M%02d" % next_id, "unit": unit, "kind": kind,
+                     "file": rel, "line": str(number), "old": line.strip(),
+                     "new": new.strip(), "test": tests[unit], "result": ""})
+        next_id += 1
+        want[kind] -= 1
+        per_unit[unit] = per_unit.get(unit, 0) + 1
+        taken.add((rel, str(number)))
+        if not any(want.values()):
+            break
+    write_table(existing + rows)
+    print("mutants: drew %d rows" % len(rows))
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle))
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def run(selected_units, sim_run, sim_elab, tests_list):
+    """Apply each row to a copy of the tree and run its test there."""
+    tests = {}
+    with open(tests_list) as handle:
+        for row in handle:
+            parts = row.split()
+            if parts and not parts[0].startswith("#"):
+                tests[parts[0]] = parts
+    killed = survived = broken = 0
+    for row in read_table():
+        if selected_units and row["unit"] not in selected_units:
+            continue
+        work = os.path.join(ROOT, "build", "mutants", row["id"])
+        shutil.rmtree(work, ignore_errors=True)
+        for folder in ("rtl", "dv"):
+            shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
+                            ignore=shutil.ignore_patterns("mutants"))
+        target = os.path.join(work, row["file"])
+        with open(target) as handle:
+            text = handle.readlines()
+        number = int(row["line"]) - 1
+        if text[number].strip() != row["old"]:
+            print("mutants: %s line is gone" % row["id"])
+            broken += 1
+            continue
+        text[number] = text[number].replace(row["old"], row["new"])
+        with open(target, "w") as handle:
+            handle.writelines(text)
+        name, flist, top, seed = tests[row["test"]][:4]
+        plus = tests[row["test"]][5:]
+        flist = flist.replace("${MR_ROOT}", work)
+        env = dict(os.environ, MR_ROOT=work)
+        log = os.path.join(work, "run.log")
+        elab = "%s -f %s --top %s" % (sim_elab, flist, top)
+        with open(log, "w") as handle:
+            built = subprocess.run(elab, shell=True, cwd=work, env=env, stdout=handle,
+                                   stderr=subprocess.STDOUT, timeout=900).returncode == 0
+        if not built:
+            print("mutants: %s does not build" % row["id"])
+            broken += 1
+            continue
+        command = "%s -f %s --top %s --seed %s %s" % (sim_run, flist, top, seed, " ".join(plus))
+        with open(log, "w") as handle:
+            code = subprocess.run(command, shell=True, cwd=work, env=env,
+                                  stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=900).returncode
+        with open(log) as handle:
+            output = handle.read()
+        if "TEST PASSED" in output and code == 0:
+            verdict = "survived"
+            survived += 1
+        else:
+            verdict = "killed"
+            killed += 1
+        print("mutants: %s %s %s:%s by %s: %s" % (row["id"], row["unit"], row["file"],
+                                                 row["line"], row["test"], verdict))
+    print("mutants: %d killed, %d survived, %d did not build" % (killed, survived, broken))
+    return survived == 0 and broken == 0
+
+
+if __name__ == "__main__":
+    if sys.argv[1] == "draw":
+        draw(sys.argv[2], int(sys.argv[3]), int(sys.argv[4]))
+    elif sys.argv[1] == "run":
+        units = sys.argv[5].split(",") if len(sys.argv) > 5 and sys.argv[5] else []
+        sys.exit(0 if run(units, sys.argv[2], sys.argv[3], sys.argv[4]) else 1)
