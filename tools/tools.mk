@@ -11,3 +11,6 @@ ELAB_CHECK := gatesyn lint --rules chip --no-latches
 # Synthesis: script and report of one top
 SYNTH_RUN = gatesyn $(MR_ROOT)/tools/synth.tcl
 SYNTH_REPORT = sh $(MR_ROOT)/tools/synth_report.sh
+
+# Elaboration of a test top alone, to tell a build error from a failure
+SIM_ELAB := poppy elab --timescale 1ns/1ps
