@@ -781,7 +781,9 @@ module mr_reliability #(
     for (p = 0; p < NUM_PEERS; p = p + 1) begin
       window_open[p] = (out_count[p] < 9'd255);
       answered_busy[p] = (answered_count[p] != {OUT_W{1'b0}}) || scan_req_reg[p] ||
-          ((dn_state != DN_IDLE) && (dn_peer == p[PEER_W-1:0]));
+          ((dn_state != DN_IDLE) && (dn_peer == p[PEER_W-1:0])) ||
+          (rq_valid && (rq_op == OP_DOWN) && (rq_peer == p[PEER_W-1:0])) ||
+          (dq_valid && (dq_op == OP_DOWN) && (dq_peer == p[PEER_W-1:0]));
       any_out = any_out || (out_count[p] != {OUT_W{1'b0}});
     end
   end

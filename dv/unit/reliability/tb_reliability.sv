@@ -267,6 +267,17 @@ module tb_reliability;
     end
   endtask
 
+  // Give the engine time to follow the model base. It frees one retired
+  // descriptor every third cycle, and an ACK checked against a base that is
+  // still moving would be judged differently from the model.
+  task automatic catch_up(input int peer);
+    logic [23:0] start = m_base[peer];
+    logic [23:0] moved;
+    model_advance(peer);
+    moved = m_base[peer] - start;
+    repeat (3 * moved) @(posedge clk);
+  endtask
+
   function automatic logic [23:0] outstanding(input int peer);
     return m_next[peer] - m_base[peer];
   endfunction
@@ -358,8 +369,8 @@ module tb_reliability;
     end
   endtask
 
-  // ACK fields from the parser
-  task automatic send_ack(input int peer, input logic [23:0] psn, input logic [63:0] sack);
+  // ACK fields from the parser, without waiting for the engine to finish
+  task automatic issue_ack(input int peer, input logic [23:0] psn, input logic [63:0] sack);
     logic [23:0] d = psn - m_base[peer];
     logic [23:0] n = m_next[peer] - m_base[peer];
     s_ack_valid <= 1;
@@ -384,23 +395,29 @@ module tb_reliability;
           model_retire(peer, q[7:0], ST_OK);
       end
     end
-    settle();
-    model_advance(peer);
   endtask
+
+  task automatic send_ack(input int peer, input logic [23:0] psn, input logic [63:0] sack);
+    issue_ack(peer, psn, sack);
+    settle();
+    catch_up(peer);
+  endtask
+
+  // Expected RESP check result: 0 ok, 1 dup, 2 stray
+  function automatic int rchk_expect(input int peer, input logic [23:0] psn);
+    int index = psn[7:0];
+    if (!in_window(peer, psn)) return 2;
+    if (m_state[peer][index] == M_OPEN && m_resp[peer][index]) return 0;
+    if (m_state[peer][index] == M_ANSWERED || m_state[peer][index] == M_RETIRED) return 1;
+    return 2;
+  endfunction
 
   // RESP check from the parser
   task automatic resp_check(input int peer, input logic [23:0] psn);
-    int exp_result;  // 0 ok, 1 dup, 2 stray
+    int exp_result = rchk_expect(peer, psn);
     int dup0 = got_dup;
     int stray0 = got_stray;
     int index = psn[7:0];
-    if (in_window(peer, psn) && m_state[peer][index] == M_OPEN && m_resp[peer][index])
-      exp_result = 0;
-    else if (in_window(
-            peer, psn
-        ) && (m_state[peer][index] == M_ANSWERED || m_state[peer][index] == M_RETIRED))
-      exp_result = 1;
-    else exp_result = 2;
     s_rchk_valid <= 1;
     s_rchk_peer  <= peer[7:0];
     s_rchk_psn   <= psn;
@@ -424,7 +441,7 @@ module tb_reliability;
   endfunction
 
   // RESP landed
-  task automatic land(input int peer, input logic [23:0] psn);
+  task automatic issue_land(input int peer, input logic [23:0] psn);
     land_done_valid <= 1;
     land_done_peer  <= peer[7:0];
     land_done_psn   <= psn;
@@ -432,8 +449,12 @@ module tb_reliability;
     land_done_valid <= 0;
     if (m_state[peer][psn[7:0]] == M_ANSWERED && in_window(peer, psn))
       model_retire(peer, psn[7:0], ST_OK);
+  endtask
+
+  task automatic land(input int peer, input logic [23:0] psn);
+    issue_land(peer, psn);
     settle();
-    model_advance(peer);
+    catch_up(peer);
   endtask
 
   task automatic peer_down(input int peer);
@@ -445,10 +466,14 @@ module tb_reliability;
       if (m_state[peer][q[7:0]] == M_OPEN) model_retire(peer, q[7:0], ST_PEER_DOWN);
     end
     settle();
-    model_advance(peer);
+    catch_up(peer);
   endtask
 
+  // Open a peer in the cycle after its busy flag is seen low, as the register
+  // block does. An open while the flag is high cuts the down scan short.
   task automatic peer_open(input int peer);
+    for (int k = 0; k < 2000 && peer_answered_busy[peer]; k++) @(posedge clk);
+    check(!peer_answered_busy[peer], $sformatf("peer %0d quiet before open", peer));
     peer_open_valid <= 1;
     peer_open_index <= peer[7:0];
     @(posedge clk);
@@ -472,6 +497,154 @@ module tb_reliability;
     if (n == 0) return m_base[peer];
     return m_base[peer] + $urandom_range(0, n - 1);
   endfunction
+
+  // Land, answer and ACK every frame of a peer
+  task automatic drain_peer(input int peer);
+    for (int i = 0; i < 256; i++) begin
+      if (m_state[peer][i] == M_ANSWERED)
+        land(peer, m_base[peer] + ((i - m_base[peer][7:0]) & 8'hFF));
+    end
+    for (int i = 0; i < 256; i++) begin
+      if (m_state[peer][i] == M_OPEN && m_resp[peer][i]) begin
+        logic [23:0] q = m_base[peer] + ((i - m_base[peer][7:0]) & 8'hFF);
+        resp_check(peer, q);
+        land(peer, q);
+      end
+    end
+    send_ack(peer, m_next[peer], 64'd0);
+  endtask
+
+  // Pending RESP check results, oldest first
+  int rchk_queue[$];
+  bit rchk_stream_done;
+
+  // RESP check from the parser, result checked by watch_rchk
+  task automatic issue_rchk(input int peer, input logic [23:0] psn);
+    int exp_result = rchk_expect(peer, psn);
+    if (exp_result == 0) m_state[peer][psn[7:0]] = M_ANSWERED;
+    rchk_queue.push_back(exp_result);
+    s_rchk_valid <= 1;
+    s_rchk_peer  <= peer[7:0];
+    s_rchk_psn   <= psn;
+    @(posedge clk);
+    while (!s_rchk_ready) @(posedge clk);
+    s_rchk_valid <= 0;
+  endtask
+
+  task automatic watch_rchk();
+    while (!rchk_stream_done || rchk_queue.size() != 0) begin
+      @(posedge clk);
+      if (rchk_rvalid) begin
+        if (rchk_queue.size() == 0) begin
+          check(0, "RESP check result with no request");
+        end else begin
+          int exp_result = rchk_queue.pop_front();
+          check(rchk_ok == (exp_result == 0), $sformatf(
+                "streamed RESP check ok=%0d expected %0d", rchk_ok, exp_result));
+        end
+      end
+    end
+  endtask
+
+  // Base advances that must wait behind RESP checks, landings and ACK scans
+  task automatic busy_pipeline();
+    logic [23:0] base3;
+    logic [23:0] psn;
+    int dup0;
+    int stray0;
+    int exp_dup = 0;
+    int exp_stray = 0;
+    int idle_wait;
+    int filled;
+
+    // Open frames on every peer
+    release_slots();
+    base3 = m_next[3];
+    send_frame(3, 1, 1, 0);
+    for (int k = 1; k < 200; k++) send_frame(3, 1, 0, 0);
+    for (int k = 0; k < 12; k++) send_frame(0, 2, 1, 0);
+    for (int k = 0; k < 64; k++) send_frame(2, 1, 0, 0);
+    for (int k = 0; k < 24; k++) send_frame(1, 1, (k % 3 == 0) ? 0 : 2, 0);
+
+    // Retire the frames behind the peer 3 base out of order
+    for (int k = 0; k < 6; k++) begin
+      psn = base3 + $urandom_range(0, 130);
+      send_ack(3, psn, {$urandom, $urandom} | {$urandom, $urandom});
+    end
+    send_ack(3, m_next[3], 64'd0);
+    check(m_base[3] == base3, "peer 3 base held by its frame with responses");
+    for (logic [23:0] q = base3 + 1; q != m_next[3]; q++) begin
+      check(m_state[3][q[7:0]] == M_RETIRED, $sformatf("peer 3 frame %06x retired", q));
+    end
+
+    // Answer the frames that will land
+    resp_check(3, base3);
+    for (int k = 0; k < 12; k++) resp_check(0, m_base[0] + k);
+
+    // Land the peer 3 base while other peers load the read pipeline
+    $display("tb_reliability: base advance over 199 frames under load");
+    dup0 = got_dup;
+    stray0 = got_stray;
+    rchk_stream_done = 0;
+    fork
+      begin
+        issue_land(3, base3);
+        for (int k = 0; k < 12; k++) issue_land(0, m_base[0] + k);
+      end
+      begin
+        issue_ack(2, m_next[2] - 20, {$urandom, $urandom});
+        issue_ack(2, m_next[2], 64'd0);
+      end
+      begin
+        for (int k = 0; k < 400; k++) begin
+          int result;
+          repeat ($urandom_range(0, 2)) @(posedge clk);
+          psn = m_base[1] + $urandom_range(0, 27) - 2;
+          result = rchk_expect(1, psn);
+          exp_dup += (result == 1);
+          exp_stray += (result == 2);
+          issue_rchk(1, psn);
+        end
+        rchk_stream_done = 1;
+      end
+      watch_rchk();
+    join
+    settle();
+    for (int p = 0; p < NUM_PEERS; p++) model_advance(p);
+    check(got_dup - dup0 == exp_dup, $sformatf(
+          "streamed dup count %0d expected %0d", got_dup - dup0, exp_dup));
+    check(got_stray - stray0 == exp_stray, $sformatf(
+          "streamed stray count %0d expected %0d", got_stray - stray0, exp_stray));
+    check(m_base[3] == m_next[3], "model drains peer 3");
+    compare_all("busy pipeline");
+
+    // Drain peer 1, then every base must reach its next PSN
+    drain_peer(1);
+    compare_all("busy pipeline drained");
+    idle_wait = 0;
+    while (idle_wait < 2000 && !rel_idle) begin
+      @(posedge clk);
+      idle_wait++;
+    end
+    check(rel_idle, "idle once every retired frame is behind the base");
+
+    // Refill the peer 3 window to 255 frames
+    $display("tb_reliability: refill the peer 3 window");
+    release_slots();
+    filled = 0;
+    while (filled < 255) begin
+      @(negedge clk);
+      check(rel_window_open[3], $sformatf("peer 3 window open with %0d frames", filled));
+      if (!rel_window_open[3]) break;
+      send_frame(3, 1, 0, 0);
+      filled++;
+    end
+    @(negedge clk);
+    check(filled == 255 && !rel_window_open[3], "peer 3 window closes at 255 frames");
+    send_ack(3, m_next[3], 64'd0);
+    compare_all("busy pipeline refill");
+    release_slots();
+  endtask
 
   initial begin
     logic [23:0] answered_psn;
@@ -497,6 +670,20 @@ module tb_reliability;
     rst <= 0;
     repeat (3) @(posedge clk);
     for (int p = 0; p < NUM_PEERS; p++) peer_open(p);
+
+    // Open right after a down scan, while its last read is in the pipeline
+    $display("tb_reliability: open right after a down scan");
+    for (int k = 0; k < 10; k++) send_frame(1, 1, 0, 0);
+    settle();
+    peer_down_valid <= 1;
+    peer_down_index <= 8'd1;
+    @(posedge clk);
+    peer_down_valid <= 0;
+    for (logic [23:0] q = m_base[1]; q != m_next[1]; q++) model_retire(1, q[7:0], ST_PEER_DOWN);
+    @(posedge clk);
+    peer_open(1);
+    settle();
+    compare_all("open after down scan");
 
     // Cumulative ACK across the PSN wrap
     $display("tb_reliability: cumulative ACKs across the wrap");
@@ -572,6 +759,10 @@ module tb_reliability;
     compare_all("window drained");
     release_slots();
 
+    // Base advance behind a busy read pipeline
+    $display("tb_reliability: base advance behind a busy read pipeline");
+    busy_pipeline();
+
     // Random traffic on every peer
     $display("tb_reliability: random traffic");
     for (int op = 0; op < 1500; op++) begin
@@ -607,19 +798,7 @@ module tb_reliability;
     end
 
     // Drain everything
-    for (int p = 0; p < NUM_PEERS; p++) begin
-      for (int i = 0; i < 256; i++) begin
-        if (m_state[p][i] == M_ANSWERED) land(p, m_base[p] + ((i - m_base[p][7:0]) & 8'hFF));
-      end
-      for (int i = 0; i < 256; i++) begin
-        if (m_state[p][i] == M_OPEN && m_resp[p][i]) begin
-          logic [23:0] q = m_base[p] + ((i - m_base[p][7:0]) & 8'hFF);
-          resp_check(p, q);
-          land(p, q);
-        end
-      end
-      send_ack(p, m_next[p], 64'd0);
-    end
+    for (int p = 0; p < NUM_PEERS; p++) drain_peer(p);
     settle();
     compare_all("final");
     // The base advance runs after the last completion, so allow it time
