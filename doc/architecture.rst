@@ -206,7 +206,12 @@ retired), head slot, record count, response records, response flag, epoch.
 * On ``peer_down_*`` every open frame of the peer retires with PEER_DOWN.
   Answered frames finish normally. ``peer_open_*`` clears the peer's PSNs
   and ring.
-* ``peer_answered_busy`` marks peers with an answered frame.
+* ``peer_answered_busy`` marks peers with an answered frame, a pending or
+  running down scan, or a down-scan read in flight.
+* ``resp_held`` is high while frames with responses of ``epoch_cur`` are
+  outstanding. The lane holds ``form_next_ok`` low meanwhile, so that a PUT
+  after a fence never reads its payload before an earlier GET has landed in
+  the same buffer.
 
 RX parser (``mr_rx_parser``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -240,6 +245,12 @@ ACK PSN over the completed run, clearing the bits it passes. ``ack_rd_peer``
 selects the source whose ACK PSN and SACK bitmap (completed bits of ACK PSN
 + 1 to + 64) appear on ``ack_rd_*`` in the next cycle. ``src_busy`` marks
 sources with an accepted, uncompleted frame.
+
+The ACK PSN advances a few cycles after a completion. ACK requests from the
+responder therefore pass through the window (``s_ackreq_*``), which holds
+each one until no completion or advance of its source is pending and then
+passes it to the TX arbiter (``m_ackreq_*``). An ACK built earlier would
+carry a stale ACK PSN, and nothing would send a later one.
 
 Responder (``mr_responder``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -309,5 +320,10 @@ RAMs
 ----
 
 Every array sits behind ``mr_ram_1r1w`` or ``mr_ram_1r1w_be`` (registered
-read, one cycle) or ``mr_fifo``. In synthesis, arrays over 4,096 bits map to
-the ASAP7 fakeram macros through the wrapper.
+read, one cycle) or ``mr_fifo``. A FIFO of more than 4,096 bits keeps its
+entries in an ``mr_ram_1r1w`` and prefetches its head into a two-entry output
+queue. In synthesis, arrays over 4,096 bits are built from the ASAP7
+register-file macros (``fakeregfile_128x64`` and ``fakeregfile_64x64``,
+which have separate read and write ports and a write mask) by
+``mr_ram_tile_array``. The single-port fakeram macros cannot serve a 1R1W
+array.
