@@ -21,8 +21,9 @@ run_one() {
       ;;
   esac
   echo "test: $name started"
+  mkdir -p "$build/$name.cap"
   # shellcheck disable=SC2086
-  eval "$SIM_RUN $extra -f $flist --top $top --seed $seed $*" > "$log" 2>&1
+  eval "$SIM_RUN $extra -f $flist --top $top --seed $seed +CAPTURE_DIR=$build/$name.cap $*" > "$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log"; then
     verdict=pass

@@ -1,0 +1,10 @@
+-f ${MR_ROOT}/rtl/mr_small.f
+-f ${MR_ROOT}/dv/checkers/mr_checkers.f
++incdir+${MR_ROOT}/dv/top
+${MR_ROOT}/dv/top/mr_node_if.sv
+${MR_ROOT}/dv/top/mr_tb_pkg.sv
+${MR_ROOT}/dv/top/mr_host_pkg.sv
+${MR_ROOT}/dv/top/tb_axi_mem.sv
+${MR_ROOT}/dv/top/tb_mac.sv
+${MR_ROOT}/dv/top/tb_top.sv
+${MR_ROOT}/dv/top/tb_self.sv

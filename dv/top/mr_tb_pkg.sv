@@ -1,0 +1,1177 @@
+// Top-level bench models
+package mr_tb_pkg;
+
+  // Build constants
+  localparam int MAX_NODES = 17;
+  localparam int NUM_PEERS = 32;
+  localparam int RING_LOG2 = 10;
+  localparam int RESP_CREDIT = 32;
+  localparam int MAX_FRAME = 5184;
+  localparam int BEAT_BYTES = 64;
+
+  // Registers
+  localparam int REG_ID = 'h0000;
+  localparam int REG_CAPS = 'h0004;
+  localparam int REG_CTRL = 'h0008;
+  localparam int REG_STATUS = 'h000C;
+  localparam int REG_NODE_ID = 'h0010;
+  localparam int REG_MAC_LO = 'h0014;
+  localparam int REG_MAC_HI = 'h0018;
+  localparam int REG_IP_ADDR = 'h001C;
+  localparam int REG_UDP_PORT = 'h0020;
+  localparam int REG_MTU = 'h0024;
+  localparam int REG_HOLD = 'h0028;
+  localparam int REG_DRR_QUANTUM = 'h002C;
+  localparam int REG_RTO = 'h0030;
+  localparam int REG_RETRY_LIMIT = 'h0034;
+  localparam int REG_CREDIT_MAX = 'h0038;
+  localparam int REG_CREDIT_PERIOD = 'h003C;
+  localparam int REG_RX_THROTTLE = 'h0040;
+  localparam int REG_IRQ_COUNT = 'h0044;
+  localparam int REG_IRQ_TIME = 'h0048;
+  localparam int REG_IRQ_STATUS = 'h004C;
+  localparam int REG_IRQ_ENABLE = 'h0050;
+  localparam int REG_SQ_BASE_LO = 'h0060;
+  localparam int REG_SQ_BASE_HI = 'h0064;
+  localparam int REG_SQ_SIZE = 'h0068;
+  localparam int REG_SQ_TAIL = 'h006C;
+  localparam int REG_SQ_HEAD = 'h0070;
+  localparam int REG_CQ_BASE_LO = 'h0080;
+  localparam int REG_CQ_BASE_HI = 'h0084;
+  localparam int REG_CQ_SIZE = 'h0088;
+  localparam int REG_CQ_HEAD = 'h008C;
+  localparam int REG_CQ_TAIL = 'h0090;
+  localparam int REG_COUNTERS = 'h0100;
+  localparam int REG_PEERS = 'h1000;
+  localparam int REG_KEYS = 'h2000;
+
+  localparam bit [31:0] ID_VALUE = 32'h4D52_0001;
+
+  // WQE opcodes
+  localparam int OP_NOP = 0;
+  localparam int OP_PUT = 1;
+  localparam int OP_GET = 2;
+  localparam int OP_FADD = 3;
+  localparam int OP_CAS = 4;
+
+  // Completion status
+  localparam int ST_OK = 'h00;
+  localparam int ST_BAD_OPCODE = 'h01;
+  localparam int ST_BAD_FLAGS = 'h02;
+  localparam int ST_BAD_BLOCKS = 'h03;
+  localparam int ST_BAD_LENGTH = 'h04;
+  localparam int ST_BAD_ALIGN = 'h05;
+  localparam int ST_BAD_DEST = 'h06;
+  localparam int ST_DEST_NOT_UP = 'h07;
+  localparam int ST_OVER_MTU = 'h08;
+  localparam int ST_PEER_DOWN = 'h10;
+
+  // Peer states
+  localparam int PEER_DISABLED = 0;
+  localparam int PEER_UP = 1;
+  localparam int PEER_DOWN = 2;
+
+  // Frame types
+  localparam int FT_REQ = 1;
+  localparam int FT_RESP = 2;
+  localparam int FT_ACK = 3;
+
+  // Counter indexes
+  localparam int CNT_RX_BAD_FCS = 0;
+  localparam int CNT_RX_BAD_ETH = 1;
+  localparam int CNT_RX_BAD_IP = 2;
+  localparam int CNT_RX_BAD_IP_CSUM = 3;
+  localparam int CNT_RX_BAD_UDP = 4;
+  localparam int CNT_RX_BAD_TRANSPORT = 5;
+  localparam int CNT_RX_BAD_SOURCE = 6;
+  localparam int CNT_RX_BAD_EPOCH = 7;
+  localparam int CNT_RX_BAD_RECORDS = 8;
+  localparam int CNT_RX_BAD_LENGTH = 9;
+  localparam int CNT_RX_DUP_REQ = 10;
+  localparam int CNT_RX_EXECUTING = 11;
+  localparam int CNT_RX_OUT_OF_WINDOW = 12;
+  localparam int CNT_RX_BAD_ACK = 13;
+  localparam int CNT_RX_DUP_RESP = 14;
+  localparam int CNT_RX_STRAY_RESP = 15;
+  localparam int CNT_RX_DUP_NO_SPACE = 16;
+  localparam int CNT_RX_KEY_FAIL = 17;
+  localparam int CNT_RX_NAK = 18;
+  localparam int CNT_RX_WRONG_LANE = 19;
+  localparam int CNT_RX_PEER_DOWN = 20;
+  localparam int CNT_RX_FRAMES = 21;
+  localparam int CNT_TX_REQ = 22;
+  localparam int CNT_TX_RESP = 23;
+  localparam int CNT_TX_ACK = 24;
+  localparam int CNT_WQE_ERRORS = 25;
+  localparam int CNT_RETRANSMITS = 26;
+  localparam int CNT_TIMEOUTS = 27;
+  localparam int CNT_CQ_FULL_STALLS = 28;
+  localparam int CNT_MEM_ERRORS = 29;
+  localparam int NUM_COUNTERS = 30;
+
+  // Bench address map, the same in every node
+  localparam longint unsigned SQ_BASE = 64'h0000_0000_0010_0000;
+  localparam longint unsigned CQ_BASE = 64'h0000_0000_0020_0000;
+  localparam longint unsigned LOCAL_BASE = 64'h0000_0042_0000_0000;
+  localparam longint unsigned TARGET_BASE = 64'h0000_0043_0000_0000;
+  localparam longint unsigned TARGET_STRIDE = 64'h0000_0000_0100_0000;
+
+  typedef byte unsigned byte_list_t[$];
+
+  // Check counting shared by every model
+  int checks_run;
+  int errors_seen;
+
+  // Bench self-tests provoke failures on purpose and count them here
+  bit expect_failures;
+  int failures_provoked;
+
+  function automatic void check(bit ok, string what);
+    checks_run++;
+    if (!ok && expect_failures) begin
+      failures_provoked++;
+      $display("provoked failure: %s", what);
+    end else if (!ok) begin
+      errors_seen++;
+      $error("check failed: %s", what);
+    end
+  endfunction
+
+  function automatic int round16(int length);
+    return (length + 15) / 16 * 16;
+  endfunction
+
+  function automatic int psn_diff(int a, int b);
+    return (a - b) & 24'hFF_FFFF;
+  endfunction
+
+  function automatic bit [47:0] node_mac(int node);
+    return 48'h02_4D_52_00_00_00 | 48'(node + 1) | (48'(node) << 12);
+  endfunction
+
+  function automatic bit [31:0] node_ip(int node);
+    return {8'd10, 8'd77, 8'd0, 8'(node + 1)};
+  endfunction
+
+  function automatic longint unsigned target_base(int requester);
+    return TARGET_BASE + TARGET_STRIDE * longint'(requester);
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Sparse memory of one node, held in 64-byte lines
+  //--------------------------------------------------------------------------
+  class sparse_mem;
+    int node;
+    bit [511:0] lines[longint unsigned];
+    bit [63:0] engine_mask[longint unsigned];
+    longint unsigned last_write[longint unsigned];
+
+    function new(int node);
+      this.node = node;
+    endfunction
+
+    function byte unsigned init_byte(longint unsigned addr);
+      bit [31:0] x;
+      x = addr[31:0] ^ {addr[44:32], 19'd0} ^ (32'(node) * 32'h9E37_79B9);
+      x = x * 32'h2545_F491;
+      x = x ^ (x >> 15);
+      return x[23:16];
+    endfunction
+
+    function bit [511:0] read_line(longint unsigned line);
+      bit [511:0] data;
+      if (lines.exists(line)) return lines[line];
+      for (int b = 0; b < 64; b++) data[b*8+:8] = init_byte(line * 64 + b);
+      return data;
+    endfunction
+
+    function void write_line(longint unsigned line, bit [511:0] data, bit [63:0] strb, bit engine,
+                             longint unsigned cycle);
+      bit [511:0] old;
+      old = read_line(line);
+      for (int b = 0; b < 64; b++) if (strb[b]) old[b*8+:8] = data[b*8+:8];
+      lines[line] = old;
+      if (engine) begin
+        if (!engine_mask.exists(line)) engine_mask[line] = 0;
+        engine_mask[line] |= strb;
+        last_write[line] = cycle;
+      end
+    endfunction
+
+    function byte unsigned read_byte(longint unsigned addr);
+      bit [511:0] data;
+      data = read_line(addr >> 6);
+      return data[(addr%64)*8+:8];
+    endfunction
+
+    function void write_byte(longint unsigned addr, byte unsigned value);
+      bit [511:0] data;
+      data = read_line(addr >> 6);
+      data[(addr%64)*8+:8] = value;
+      lines[addr>>6] = data;
+    endfunction
+  endclass
+
+  //--------------------------------------------------------------------------
+  // One Ethernet frame as seen on a stream
+  //--------------------------------------------------------------------------
+  class frame;
+    byte unsigned b[];
+    int src_node;
+    longint unsigned t_first;
+    longint unsigned t_last;
+
+    function frame copy();
+      copy = new();
+      copy.b = b;
+      copy.src_node = src_node;
+      copy.t_first = t_first;
+      copy.t_last = t_last;
+    endfunction
+
+    function int field(int offset, int bytes);
+      int value = 0;
+      for (int i = 0; i < bytes; i++) value = (value << 8) | b[offset+i];
+      return value;
+    endfunction
+
+    function longint unsigned field64(int offset);
+      longint unsigned value = 0;
+      for (int i = 0; i < 8; i++) value = (value << 8) | b[offset+i];
+      return value;
+    endfunction
+
+    function int frame_type();
+      return b[42] & 4'hF;
+    endfunction
+  endclass
+
+  // Build a frame as the specification lays it out, for the bench self-test
+  function automatic frame build_frame(int src, int dst, int frame_type, int epoch, int psn,
+                                       int ack_psn, int record_count, byte unsigned records[]);
+    frame f = new();
+    bit [47:0] dst_mac = node_mac(dst);
+    bit [47:0] src_mac = node_mac(src);
+    bit [31:0] src_ip = node_ip(src);
+    bit [31:0] dst_ip = node_ip(dst);
+    int length = 64 + records.size();
+    int sum = 0;
+    f.src_node = src;
+    f.b = new[length];
+    foreach (f.b[i]) f.b[i] = 0;
+    for (int i = 0; i < 6; i++) begin
+      f.b[i]   = dst_mac[47-8*i-:8];
+      f.b[6+i] = src_mac[47-8*i-:8];
+    end
+    f.b[12] = 8'h08;
+    f.b[14] = 8'h45;
+    f.b[16] = 8'((length - 14) >> 8);
+    f.b[17] = 8'(length - 14);
+    f.b[20] = 8'h40;
+    f.b[22] = 64;
+    f.b[23] = 17;
+    for (int i = 0; i < 4; i++) begin
+      f.b[26+i] = src_ip[31-8*i-:8];
+      f.b[30+i] = dst_ip[31-8*i-:8];
+    end
+    for (int i = 14; i < 34; i += 2) sum += {f.b[i], f.b[i+1]};
+    while (sum > 16'hFFFF) sum = (sum & 16'hFFFF) + (sum >> 16);
+    f.b[24] = 8'((~sum) >> 8);
+    f.b[25] = 8'(~sum);
+    f.b[34] = 8'(4791 >> 8);
+    f.b[35] = 8'(4791);
+    f.b[36] = 8'(4791 >> 8);
+    f.b[37] = 8'(4791);
+    f.b[38] = 8'((length - 34) >> 8);
+    f.b[39] = 8'(length - 34);
+    f.b[42] = 8'h10 | 8'(frame_type);
+    f.b[44] = 8'(src);
+    f.b[45] = 8'(dst);
+    f.b[46] = 8'(epoch);
+    f.b[48] = 8'(psn >> 16);
+    f.b[49] = 8'(psn >> 8);
+    f.b[50] = 8'(psn);
+    f.b[51] = 8'(ack_psn >> 16);
+    f.b[52] = 8'(ack_psn >> 8);
+    f.b[53] = 8'(ack_psn);
+    f.b[62] = 8'(record_count);
+    foreach (records[i]) f.b[64+i] = records[i];
+    return f;
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Work queue entry and its expected completion
+  //--------------------------------------------------------------------------
+  class wqe;
+    int node;
+    int opcode;
+    int opcode_high;
+    bit fence;
+    bit inline_data;
+    int flag_reserved;
+    int blocks;
+    int dest;
+    int length;
+    int rkey;
+    int lkey;
+    longint unsigned raddr;
+    longint unsigned laddr;
+    byte unsigned data[];
+
+    int slot;
+    int occupied;
+    int epoch;
+    int predicted;
+    int allowed[$];
+    bit lost;
+    bit done;
+    int status_seen;
+    longint unsigned t_post;
+    longint unsigned t_cqe;
+
+    function new(int node = 0);
+      this.node = node;
+      blocks = 1;
+      rkey = 16'h0010;
+      lkey = 16'h0020;
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "node %0d slot %0d op %0d fence %0d inline %0d blocks %0d dest %0d len %0d raddr %h laddr %h",
+          node,
+          slot,
+          opcode,
+          fence,
+          inline_data,
+          blocks,
+          dest,
+          length,
+          raddr,
+          laddr
+      );
+    endfunction
+
+    function bit sends();
+      return predicted == ST_OK && (opcode == OP_PUT || opcode == OP_GET);
+    endfunction
+
+    // Encode the header block and any data blocks the WQE occupies
+    function void encode(ref byte unsigned image[]);
+      image = new[occupied * 32];
+      foreach (image[i]) image[i] = 0;
+      image[0] = 8'(opcode & 4'hF) | 8'(opcode_high << 4);
+      image[1] = 8'(fence) | (8'(inline_data) << 1) | 8'(flag_reserved << 2);
+      image[2] = 8'(blocks);
+      image[3] = 8'(dest);
+      image[4] = length[7:0];
+      image[5] = length[15:8];
+      image[6] = rkey[7:0];
+      image[7] = rkey[15:8];
+      for (int i = 0; i < 8; i++) image[8+i] = raddr[i*8+:8];
+      for (int i = 0; i < 8; i++) image[16+i] = laddr[i*8+:8];
+      image[24] = lkey[7:0];
+      image[25] = lkey[15:8];
+      for (int i = 0; i < data.size() && 32 + i < image.size(); i++) image[32+i] = data[i];
+    endfunction
+  endclass
+
+  // Validation in the decoder's check order, and the blocks the WQE takes
+  function automatic int validate_wqe(wqe w, bit dest_up, int mtu, output int occupied);
+    int expected_blocks;
+    occupied = (w.blocks >= 1 && w.blocks <= 4) ? w.blocks : 1;
+    if (w.opcode > 4 || w.opcode_high != 0) return ST_BAD_OPCODE;
+    if (w.flag_reserved != 0 || (w.inline_data && w.opcode != OP_PUT)) return ST_BAD_FLAGS;
+    if (w.blocks < 1 || w.blocks > 4) return ST_BAD_BLOCKS;
+    expected_blocks = (w.opcode == OP_PUT && w.inline_data) ? 1 + (w.length + 31) / 32 : 1;
+    if (w.blocks != expected_blocks) return ST_BAD_BLOCKS;
+    if (w.opcode == OP_NOP) return ST_OK;
+    if (w.opcode == OP_PUT || w.opcode == OP_GET) begin
+      if (w.length < 1 || w.length > 4096 || (w.inline_data && w.length > 96)) return ST_BAD_LENGTH;
+    end else if (w.length != 8) return ST_BAD_LENGTH;
+    if ((w.opcode == OP_FADD || w.opcode == OP_CAS) && w.raddr[2:0] != 0) return ST_BAD_ALIGN;
+    if (w.dest >= NUM_PEERS) return ST_BAD_DEST;
+    if (!dest_up) return ST_DEST_NOT_UP;
+    if (((w.opcode == OP_PUT || w.opcode == OP_GET) ? round16(w.length) : 16) > mtu)
+      return ST_OVER_MTU;
+    return ST_OK;
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Expected memory image: each byte holds the set of values it may have
+  //--------------------------------------------------------------------------
+  class image_model;
+    int node;
+    sparse_mem mem;
+    byte_list_t values[longint unsigned];
+
+    function new(int node, sparse_mem mem);
+      this.node = node;
+      this.mem  = mem;
+    endfunction
+
+    function byte_list_t get(longint unsigned addr);
+      byte_list_t one;
+      if (values.exists(addr)) return values[addr];
+      one.push_back(mem.init_byte(addr));
+      return one;
+    endfunction
+
+    function void set_known(longint unsigned addr, byte unsigned value);
+      byte_list_t one;
+      one.push_back(value);
+      values[addr] = one;
+    endfunction
+  endclass
+
+  function automatic byte_list_t merged(byte_list_t into, byte_list_t from);
+    foreach (from[i]) begin
+      bit found = 0;
+      foreach (into[j]) if (into[j] == from[i]) found = 1;
+      if (!found) into.push_back(from[i]);
+    end
+    return into;
+  endfunction
+
+  function automatic bit list_has(byte_list_t list, byte unsigned value);
+    foreach (list[i]) if (list[i] == value) return 1;
+    return 0;
+  endfunction
+
+  // One byte move of a request: source set into a destination byte
+  class byte_move;
+    int dst_node;
+    longint unsigned dst_addr;
+    int src_node;
+    longint unsigned src_addr;
+    bit from_inline;
+    byte unsigned inline_value;
+    bit certain;
+    byte_list_t result;
+  endclass
+
+  //--------------------------------------------------------------------------
+  // Transaction-level reference model of every node's memory
+  //--------------------------------------------------------------------------
+  class ref_model;
+    image_model images[MAX_NODES];
+    longint unsigned check_addr[$];
+    int check_node[$];
+
+
+    function new(sparse_mem memories[MAX_NODES], int nodes);
+      for (int n = 0; n < nodes; n++) images[n] = new(n, memories[n]);
+    endfunction
+
+    function void backdoor(int node, longint unsigned addr, byte unsigned value);
+      images[node].mem.write_byte(addr, value);
+      images[node].set_known(addr, value);
+    endfunction
+
+    // Apply a finished run of one requester's WQEs, fence epoch by fence epoch
+    function void resolve(wqe list[$]);
+      int first = 0;
+      while (first < list.size()) begin
+        int last = first;
+        while (last + 1 < list.size() && list[last+1].epoch == list[first].epoch) last++;
+        resolve_epoch(list, first, last);
+        first = last + 1;
+      end
+    endfunction
+
+    function void add_moves(wqe w, ref byte_move moves[$]);
+      bit certain;
+      if (w.opcode != OP_PUT && w.opcode != OP_GET) return;
+      if (w.predicted != ST_OK) return;
+      if (!w.lost && w.status_seen != ST_OK && w.status_seen != ST_PEER_DOWN) return;
+      if (w.opcode == OP_GET && !w.lost && w.status_seen == ST_PEER_DOWN) return;
+      certain = !w.lost && w.status_seen == ST_OK;
+      for (int i = 0; i < w.length; i++) begin
+        byte_move m = new();
+        m.certain = certain;
+        if (w.opcode == OP_PUT) begin
+          m.dst_node = w.dest;
+          m.dst_addr = w.raddr + i;
+          m.src_node = w.node;
+          m.src_addr = w.laddr + i;
+          m.from_inline = w.inline_data;
+          if (w.inline_data) m.inline_value = w.data[i];
+        end else begin
+          m.dst_node = w.node;
+          m.dst_addr = w.laddr + i;
+          m.src_node = w.dest;
+          m.src_addr = w.raddr + i;
+        end
+        moves.push_back(m);
+      end
+    endfunction
+
+    function void resolve_epoch(wqe list[$], int first, int last);
+      byte_move moves[$];
+      byte_list_t written[longint unsigned];
+      bit certain_write[longint unsigned];
+      bit chained;
+      int passes = 0;
+      int last_size = 0;
+
+      for (int k = first; k <= last; k++) add_moves(list[k], moves);
+      if (moves.size() == 0) return;
+
+      // Key a byte by node and address
+      foreach (moves[i]) certain_write[key(moves[i].dst_node, moves[i].dst_addr)] = 0;
+
+      // Iterate until the sets stop growing, because a source may be written in the epoch
+      do begin
+        int size_after = 0;
+        foreach (moves[i]) begin
+          byte_move   m = moves[i];
+          byte_list_t source;
+          if (m.from_inline) source.push_back(m.inline_value);
+          else begin
+            longint unsigned src_key = key(m.src_node, m.src_addr);
+            source = images[m.src_node].get(m.src_addr);
+            if (written.exists(src_key)) source = merged(source, written[src_key]);
+          end
+          m.result = source;
+        end
+        written.delete();
+        foreach (moves[i]) begin
+          longint unsigned k = key(moves[i].dst_node, moves[i].dst_addr);
+          if (!written.exists(k)) written[k] = {};
+          written[k] = merged(written[k], moves[i].result);
+          if (moves[i].certain) certain_write[k] = 1;
+        end
+        foreach (written[k]) size_after += written[k].size();
+        passes++;
+        chained = 0;
+        if (passes == 1) begin
+          foreach (moves[i])
+          if (!moves[i].from_inline && written.exists(key(moves[i].src_node, moves[i].src_addr)))
+            chained = 1;
+        end else chained = (size_after != last_size);
+        last_size = size_after;
+      end while (chained && passes < 8);
+
+      // Replace the image, keeping the old value where no write is certain
+      foreach (moves[i]) begin
+        longint unsigned k = key(moves[i].dst_node, moves[i].dst_addr);
+        if (written.exists(k)) begin
+          byte_list_t final_set = written[k];
+          if (!certain_write[k])
+            final_set = merged(final_set, images[moves[i].dst_node].get(moves[i].dst_addr));
+          images[moves[i].dst_node].values[moves[i].dst_addr] = final_set;
+          check_node.push_back(moves[i].dst_node);
+          check_addr.push_back(moves[i].dst_addr);
+          written.delete(k);
+        end
+      end
+    endfunction
+
+    function longint unsigned key(int node, longint unsigned addr);
+      return (longint'(node) << 56) ^ addr;
+    endfunction
+
+    // Compare targets and every byte the engines wrote against the image
+    function int check_memories(int nodes, string label);
+      int bad = 0;
+      int compared = 0;
+      foreach (check_addr[i]) begin
+        image_model   im = images[check_node[i]];
+        byte unsigned seen = im.mem.read_byte(check_addr[i]);
+        compared++;
+        if (!list_has(im.get(check_addr[i]), seen)) begin
+          bad++;
+          if (bad <= 8)
+            $display(
+                "%s: node %0d byte %h is %h, expected one of %p",
+                label,
+                check_node[i],
+                check_addr[i],
+                seen,
+                im.get(
+                    check_addr[i]
+                )
+            );
+        end
+      end
+      check_addr.delete();
+      check_node.delete();
+      for (int n = 0; n < nodes; n++) begin
+        image_model im = images[n];
+        foreach (im.mem.engine_mask[line]) begin
+          for (int b = 0; b < 64; b++) begin
+            longint unsigned addr = line * 64 + b;
+            if (!im.mem.engine_mask[line][b]) continue;
+            if (addr >= CQ_BASE && addr < CQ_BASE + 16 * 1024) continue;
+            compared++;
+            if (!list_has(im.get(addr), im.mem.read_byte(addr))) begin
+              bad++;
+              if (bad <= 8)
+                $display(
+                    "%s: node %0d stray write at %h (%h)", label, n, addr, im.mem.read_byte(addr)
+                );
+            end
+          end
+        end
+        im.mem.engine_mask.delete();
+      end
+      $display("[%0t] %s: %0d bytes compared, %0d wrong", $time, label, compared, bad);
+      check(bad == 0, $sformatf("%s: memory images match the model", label));
+      return bad;
+    endfunction
+  endclass
+
+  //--------------------------------------------------------------------------
+  // REQ frame sent and not yet answered, as seen at the switch
+  //--------------------------------------------------------------------------
+  class sent_frame;
+    int psn;
+    bit has_get;
+    int get_records;
+    int epoch;
+    wqe records[$];
+    bit answered;
+  endclass
+
+  //--------------------------------------------------------------------------
+  // Switch, wire monitor and capture
+  //--------------------------------------------------------------------------
+  class fabric;
+    int nodes;
+    longint unsigned cycle;
+    string test_name;
+    bit verbose;
+
+    // Switch state
+    frame rx_queue[MAX_NODES][$];
+    frame held[$];
+    bit hold_pair[MAX_NODES][MAX_NODES];
+    int duplicate_mask[MAX_NODES];
+    int duplicates_made[MAX_NODES];
+    frame captured[$];
+    int capture_mask[MAX_NODES];
+
+    // Configuration shadows
+    bit [47:0] own_mac[MAX_NODES];
+    bit [31:0] own_ip[MAX_NODES];
+    int own_port[MAX_NODES];
+    int own_mtu[MAX_NODES];
+    int peer_state[MAX_NODES][NUM_PEERS];
+    int peer_epoch[MAX_NODES][NUM_PEERS];
+
+    // Wire accounting per sender and destination
+    int next_psn[MAX_NODES][NUM_PEERS];
+    wqe expected_records[MAX_NODES][NUM_PEERS][$];
+    sent_frame outstanding[MAX_NODES][NUM_PEERS][$];
+    int unretired_gets[MAX_NODES][NUM_PEERS];
+    int last_ack_sent[MAX_NODES][NUM_PEERS];
+    bit lenient[MAX_NODES][NUM_PEERS];
+    int pending[MAX_NODES][int];
+    longint unsigned cleared_at[MAX_NODES][int];
+
+    // Statistics
+    int tx_frames[MAX_NODES][4];
+    int tx_records[MAX_NODES];
+    int rx_delivered[MAX_NODES];
+    longint unsigned wire_bytes[MAX_NODES];
+    longint unsigned first_tx_cycle[MAX_NODES];
+    longint unsigned last_tx_cycle[MAX_NODES];
+    longint unsigned payload_bytes[MAX_NODES];
+    int cut_frames[MAX_NODES];
+    int fence_violations;
+    int pcap_fd[MAX_NODES];
+
+    // CQ ring write monitor
+    int cqe_written[MAX_NODES];
+    int cq_head_seen[MAX_NODES];
+    int cq_log2[MAX_NODES];
+
+    function new();
+      for (int n = 0; n < MAX_NODES; n++) begin
+        own_mtu[n]  = 4096;
+        own_port[n] = 4791;
+        pcap_fd[n]  = 0;
+      end
+    endfunction
+
+    function void open_captures(string dir);
+      for (int n = 0; n < nodes; n++) begin
+        string name = $sformatf("%s/%s_node%0d.pcap", dir, test_name, n);
+        pcap_fd[n] = $fopen(name, "wb");
+        check(pcap_fd[n] != 0, $sformatf("open capture %s", name));
+        if (pcap_fd[n] == 0) continue;
+        put32(pcap_fd[n], 32'hA1B2_C3D4);
+        put16(pcap_fd[n], 2);
+        put16(pcap_fd[n], 4);
+        put32(pcap_fd[n], 0);
+        put32(pcap_fd[n], 0);
+        put32(pcap_fd[n], 65535);
+        put32(pcap_fd[n], 1);
+      end
+    endfunction
+
+    function void close_captures();
+      for (int n = 0; n < nodes; n++) if (pcap_fd[n] != 0) $fclose(pcap_fd[n]);
+    endfunction
+
+    // Write little-endian fields, as the capture header is read in host order
+    function void put32(int fd, bit [31:0] value);
+      $fwrite(fd, "%c%c%c%c", value[7:0], value[15:8], value[23:16], value[31:24]);
+    endfunction
+
+    function void put16(int fd, bit [15:0] value);
+      $fwrite(fd, "%c%c", value[7:0], value[15:8]);
+    endfunction
+
+    function void capture_frame(int node, frame f);
+      longint unsigned ns;
+      if (pcap_fd[node] == 0) return;
+      ns = longint'($realtime);
+      put32(pcap_fd[node], 32'(ns / 1000000000));
+      put32(pcap_fd[node], 32'((ns % 1000000000) / 1000));
+      put32(pcap_fd[node], f.b.size());
+      put32(pcap_fd[node], f.b.size());
+      foreach (f.b[i]) $fwrite(pcap_fd[node], "%c", f.b[i]);
+    endfunction
+
+    function int node_of_mac(bit [47:0] mac);
+      for (int n = 0; n < nodes; n++) if (own_mac[n] == mac) return n;
+      return -1;
+    endfunction
+
+    // A WQE posted that will be carried in a REQ frame
+    function void expect_request(wqe w);
+      expected_records[w.node][w.dest].push_back(w);
+      if (!pending[w.node].exists(w.epoch)) pending[w.node][w.epoch] = 0;
+      pending[w.node][w.epoch]++;
+    endfunction
+
+    function void resolve_wqe(int node, wqe w);
+      if (pending[node].exists(w.epoch) && pending[node][w.epoch] > 0) begin
+        pending[node][w.epoch]--;
+        if (pending[node][w.epoch] == 0) cleared_at[node][w.epoch] = cycle;
+      end
+    endfunction
+
+    // Software put a peer DOWN: its unanswered requests no longer hold a fence
+    function void peer_down(int node, int dest);
+      lenient[node][dest] = 1;
+      foreach (outstanding[node][dest][i])
+      if (!outstanding[node][dest][i].answered)
+        foreach (outstanding[node][dest][i].records[k])
+        resolve_wqe(node, outstanding[node][dest][i].records[k]);
+      foreach (expected_records[node][dest][i]) resolve_wqe(node, expected_records[node][dest][i]);
+      outstanding[node][dest].delete();
+      expected_records[node][dest].delete();
+      unretired_gets[node][dest] = 0;
+    endfunction
+
+    function void peer_up(int node, int dest, int epoch);
+      peer_state[node][dest] = PEER_UP;
+      peer_epoch[node][dest] = epoch;
+      next_psn[node][dest] = 0;
+      last_ack_sent[node][dest] = 0;
+      outstanding[node][dest].delete();
+      unretired_gets[node][dest] = 0;
+    endfunction
+
+    function void node_reset(int node);
+      for (int d = 0; d < NUM_PEERS; d++) begin
+        peer_state[node][d] = PEER_DISABLED;
+        lenient[node][d] = 1;
+        outstanding[node][d].delete();
+        expected_records[node][d].delete();
+        unretired_gets[node][d] = 0;
+      end
+      pending[node].delete();
+      cleared_at[node].delete();
+      cqe_written[node]  = 0;
+      cq_head_seen[node] = 0;
+    endfunction
+
+    //------------------------------------------------------------------------
+    // A frame left a TX MAC
+    //------------------------------------------------------------------------
+    function void on_tx(int node, frame f);
+      int dst;
+      if (verbose && f.b.size() >= 64)
+        $display(
+            "[%0d] node %0d TX type %0d to %0d len %0d psn %0d ack %0d sack %h records %0d epoch %0d",
+            cycle,
+            node,
+            f.frame_type(),
+            f.b[45],
+            f.b.size(),
+            f.field(
+                48, 3
+            ),
+            f.field(
+                51, 3
+            ),
+            f.field64(
+                54
+            ),
+            f.b[62],
+            f.b[46]
+        );
+      capture_frame(node, f);
+      check_headers(node, f);
+      wire_bytes[node] += f.b.size() + 20;
+      if (first_tx_cycle[node] == 0) first_tx_cycle[node] = f.t_first;
+      last_tx_cycle[node] = f.t_last;
+      if (f.b.size() < 64) return;
+      dst = node_of_mac({f.b[0], f.b[1], f.b[2], f.b[3], f.b[4], f.b[5]});
+      check(dst >= 0, $sformatf("node %0d frame to a known MAC", node));
+      if (dst < 0) return;
+      if (capture_mask[node] & (1 << f.frame_type())) begin
+        captured.push_back(f.copy());
+        capture_mask[node] &= ~(1 << f.frame_type());
+      end
+      if (hold_pair[node][dst]) begin
+        held.push_back(f);
+        return;
+      end
+      rx_queue[dst].push_back(f);
+      if (duplicate_mask[node] & (1 << f.frame_type())) begin
+        rx_queue[dst].push_back(f.copy());
+        duplicates_made[node]++;
+      end
+    endfunction
+
+    function void release_held(int src, int dst);
+      frame keep[$];
+      hold_pair[src][dst] = 0;
+      foreach (held[i]) begin
+        int to = node_of_mac(
+            {held[i].b[0], held[i].b[1], held[i].b[2], held[i].b[3], held[i].b[4], held[i].b[5]}
+        );
+        if (held[i].src_node == src && to == dst) rx_queue[dst].push_back(held[i]);
+        else keep.push_back(held[i]);
+      end
+      held = keep;
+    endfunction
+
+    function int drop_held(int src, int dst);
+      frame keep[$];
+      int dropped = 0;
+      hold_pair[src][dst] = 0;
+      foreach (held[i]) begin
+        int to = node_of_mac(
+            {held[i].b[0], held[i].b[1], held[i].b[2], held[i].b[3], held[i].b[4], held[i].b[5]}
+        );
+        if (held[i].src_node == src && to == dst) dropped++;
+        else keep.push_back(held[i]);
+      end
+      held = keep;
+      return dropped;
+    endfunction
+
+    //------------------------------------------------------------------------
+    // Header, record and ordering checks of one TX frame
+    //------------------------------------------------------------------------
+    function void check_headers(int node, frame f);
+      int length = f.b.size();
+      int ftype, dst, psn, ack_psn, records, offset, sum, padded_put, padded_get;
+      bit [63:0] sack;
+      string tag;
+      bit ok;
+
+      tag = $sformatf("node %0d frame of %0d bytes at cycle %0d", node, length, f.t_first);
+      check(length >= 64 && length <= MAX_FRAME, {tag, ": length in range"});
+      if (length < 64) return;
+
+      ftype = f.frame_type();
+      dst   = f.b[45];
+      if (ftype >= 1 && ftype <= 3) tx_frames[node][ftype]++;
+
+      // Ethernet and IPv4
+      check(dst < NUM_PEERS, {tag, ": destination node below peers"});
+      if (dst >= NUM_PEERS) return;
+      check(f.field64(0) >> 16 == peer_mac(node, dst), {tag, ": destination MAC"});
+      check({f.b[6], f.b[7], f.b[8], f.b[9], f.b[10], f.b[11]} == own_mac[node], {
+            tag, ": source MAC"});
+      check(f.field(12, 2) == 16'h0800, {tag, ": EtherType"});
+      check(f.b[14] == 8'h45 && f.b[15] == 0, {tag, ": IPv4 version and DSCP"});
+      check(f.field(16, 2) == length - 14, {tag, ": IPv4 total length"});
+      check(f.field(18, 2) == 0 && f.field(20, 2) == 16'h4000, {tag, ": IPv4 id and flags"});
+      check(f.b[22] == 64 && f.b[23] == 17, {tag, ": TTL and protocol"});
+      sum = 0;
+      for (int i = 14; i < 34; i += 2) sum += f.field(i, 2);
+      while (sum > 16'hFFFF) sum = (sum & 16'hFFFF) + (sum >> 16);
+      check(sum == 16'hFFFF, $sformatf("%s: IPv4 header checksum (sum %h)", tag, sum));
+      check(f.field(26, 4) == own_ip[node], {tag, ": source IPv4"});
+      check(f.field(30, 4) == peer_ip(node, dst), {tag, ": destination IPv4"});
+
+      // UDP and transport header
+      check(f.field(34, 2) == own_port[node] && f.field(36, 2) == own_port[node], {
+            tag, ": UDP ports"});
+      check(f.field(38, 2) == length - 34 && f.field(40, 2) == 0, {tag, ": UDP length and checksum"
+            });
+      check(f.b[42] >> 4 == 1 && ftype >= 1 && ftype <= 3, {tag, ": transport version and type"});
+      check((f.b[43] & 8'hFE) == 0, {tag, ": transport flags"});
+      check(f.b[44] == node, {tag, ": source node"});
+      check(f.b[46] == peer_epoch[node][dst], $sformatf(
+            "%s: session epoch %0d, peer entry %0d", tag, f.b[46], peer_epoch[node][dst]));
+      check(f.b[47] == 0 && f.b[63] == 0, {tag, ": NAK fields"});
+      psn = f.field(48, 3);
+      ack_psn = f.field(51, 3);
+      sack = f.field64(54);
+      records = f.b[62];
+      check(records <= 64, {tag, ": record count"});
+
+      // Walk the records
+      offset = 64;
+      padded_put = 0;
+      padded_get = 0;
+      ok = 1;
+      for (int r = 0; r < records && ok; r++) begin
+        int op, rlen, bytes;
+        if (offset + 16 > length) begin
+          ok = 0;
+          break;
+        end
+        op = f.b[offset] >> 4;
+        rlen = (f.field(offset, 2) & 12'hFFF) + 1;
+        bytes = 0;
+        if (ftype == FT_REQ && op == OP_PUT) begin
+          bytes = round16(rlen);
+          padded_put += bytes;
+        end else if (ftype == FT_REQ && op == OP_GET) padded_get += round16(rlen);
+        else if (ftype == FT_RESP && op == OP_GET) bytes = round16(rlen);
+        else ok = 0;
+        for (int i = rlen; i < bytes && offset + 16 + i < length; i++)
+        if (f.b[offset+16+i] != 0) ok = 0;
+        offset += 16 + bytes;
+      end
+      check(ok && offset == length, {tag, ": records walk to the frame end"});
+      if (ftype == FT_ACK) check(length == 64 && records == 0 && psn == 0, {tag, ": ACK shape"});
+      if (ftype == FT_REQ) begin
+        check(records >= 1, {tag, ": REQ carries records"});
+        check(padded_put <= own_mtu[node] && padded_get <= own_mtu[node], {
+              tag, ": padded data within MTU"});
+      end
+      if (!ok || offset != length) return;
+
+      // The ACK PSN sent to one requester never moves back
+      if (peer_state[node][dst] == PEER_UP && !lenient[dst][node])
+        check(psn_diff(ack_psn, last_ack_sent[node][dst]) < 24'h80_0000, $sformatf(
+              "%s: ACK PSN %0d not behind %0d", tag, ack_psn, last_ack_sent[node][dst]));
+      if (peer_state[node][dst] == PEER_UP) last_ack_sent[node][dst] = ack_psn;
+      if (ftype == FT_REQ) request_sent(node, dst, f, psn);
+      if (ftype == FT_RESP) response_sent(node, dst, f, psn);
+      acknowledgment_seen(node, dst, ack_psn, sack, f);
+    endfunction
+
+    function bit [47:0] peer_mac(int node, int dst);
+      return node_mac(dst);
+    endfunction
+
+    function bit [31:0] peer_ip(int node, int dst);
+      return node_ip(dst);
+    endfunction
+
+    // Match each REQ record to the next WQE for that destination
+    function void request_sent(int node, int dst, frame f, int psn);
+      sent_frame s = new();
+      int offset = 64;
+      int epoch = -1;
+      string tag = $sformatf("node %0d REQ psn %0d to node %0d", node, psn, dst);
+      check(psn == next_psn[node][dst], $sformatf(
+            "%s: PSN in sequence (expected %0d)", tag, next_psn[node][dst]));
+      next_psn[node][dst] = (psn + 1) & 24'hFF_FFFF;
+      s.psn = psn;
+      for (int r = 0; r < f.b[62]; r++) begin
+        int op = f.b[offset] >> 4;
+        int rlen = (f.field(offset, 2) & 12'hFFF) + 1;
+        int rkey = f.field(offset + 2, 2);
+        int slot = f.field(offset + 4, 2);
+        int seq = f.field(offset + 6, 2);
+        longint unsigned raddr = f.field64(offset + 8);
+        wqe w = null;
+        while (expected_records[node][dst].size() > 0) begin
+          wqe c = expected_records[node][dst].pop_front();
+          if (c.opcode == op && c.length == rlen && c.raddr == raddr && c.rkey == rkey &&
+              slot == (op == OP_GET ? c.slot : 0) && seq == 0) begin
+            w = c;
+            break;
+          end
+          if (!lenient[node][dst]) begin
+            check(0, $sformatf(
+                  "%s: record %0d (op %0d len %0d raddr %h slot %0d) is not the next WQE (%s)",
+                  tag,
+                  r,
+                  op,
+                  rlen,
+                  raddr,
+                  slot,
+                  c.describe()
+                  ));
+            w = c;
+            break;
+          end
+        end
+        if (w == null) begin
+          check(lenient[node][dst], $sformatf("%s: record %0d has no WQE", tag, r));
+        end else begin
+          s.records.push_back(w);
+          if (epoch < 0) epoch = w.epoch;
+          check(w.epoch == epoch, $sformatf("%s: records of one fence epoch", tag));
+        end
+        if (op == OP_GET) begin
+          s.has_get = 1;
+          s.get_records++;
+        end
+        offset += 16 + (op == OP_PUT ? round16(rlen) : 0);
+        tx_records[node]++;
+        if (op == OP_PUT) payload_bytes[node] += rlen;
+      end
+      s.epoch = epoch;
+
+      // Fence rule: every earlier epoch answered before the first beat left
+      if (epoch >= 0) begin
+        foreach (pending[node][e]) begin
+          if (e >= epoch) continue;
+          if (pending[node][e] > 0 || (cleared_at[node].exists(
+                  e
+              ) && cleared_at[node][e] >= f.t_first)) begin
+            fence_violations++;
+            check(0, $sformatf(
+                  "%s: epoch %0d left at cycle %0d before epoch %0d was answered (%0d open)",
+                  tag,
+                  epoch,
+                  f.t_first,
+                  e,
+                  pending[node][e]
+                  ));
+          end
+        end
+      end
+
+      // Response credit and PSN window
+      unretired_gets[node][dst] += s.get_records;
+      check(unretired_gets[node][dst] <= RESP_CREDIT, $sformatf(
+            "%s: %0d GET records unretired, credit %0d", tag, unretired_gets[node][dst], RESP_CREDIT
+            ));
+      outstanding[node][dst].push_back(s);
+      check(outstanding[node][dst].size() <= 255, {
+            tag, ": at most 255 frames from the oldest unretired"});
+    endfunction
+
+    // A RESP answers the REQ with its PSN, record for record
+    function void response_sent(int node, int requester, frame f, int psn);
+      sent_frame s = null;
+      int offset = 64;
+      string tag = $sformatf("node %0d RESP psn %0d to node %0d", node, psn, requester);
+      foreach (outstanding[requester][node][i])
+      if (outstanding[requester][node][i].psn == psn && outstanding[requester][node][i].has_get)
+        s = outstanding[requester][node][i];
+      if (s == null) begin
+        check(lenient[requester][node], {tag, ": answers an outstanding REQ"});
+        return;
+      end
+      check(!s.answered, {tag, ": first RESP for the REQ"});
+      check(f.b[62] == s.get_records, {tag, ": one RESP record per GET record"});
+      begin
+        int k = 0;
+        foreach (s.records[i]) begin
+          wqe w = s.records[i];
+          if (w.opcode != OP_GET) continue;
+          if (k < f.b[62]) begin
+            check(f.b[offset] >> 4 == OP_GET && (f.field(offset, 2
+                  ) & 12'hFFF) + 1 == w.length && f.field64(offset + 8) == w.raddr && f.field(
+                  offset + 4, 2) == w.slot, $sformatf(
+                  "%s: record %0d carries the request header", tag, k));
+            offset += 16 + round16(w.length);
+          end
+          k++;
+        end
+      end
+      answer(requester, node, s);
+    endfunction
+
+    function void answer(int node, int dst, sent_frame s);
+      if (s.answered) return;
+      s.answered = 1;
+      unretired_gets[node][dst] -= s.get_records;
+      foreach (s.records[k]) resolve_wqe(node, s.records[k]);
+      while (outstanding[node][dst].size() > 0 && outstanding[node][dst][0].answered)
+      void'(outstanding[node][dst].pop_front());
+    endfunction
+
+    // Frames from a responder carry its ACK PSN and SACK bitmap for the requester
+    function void acknowledgment_seen(int node, int requester, int ack_psn, bit [63:0] sack,
+                                      frame f);
+      if (peer_state[requester][node] != PEER_UP || lenient[requester][node]) return;
+      if (f.b[46] != peer_epoch[requester][node]) return;
+      check(psn_diff(next_psn[requester][node], ack_psn) < 24'h80_0000, $sformatf(
+            "node %0d ACK PSN %0d to node %0d not beyond its next PSN %0d",
+            node,
+            ack_psn,
+            requester,
+            next_psn[requester][node]
+            ));
+      begin
+        sent_frame covered_frames[$];
+        foreach (outstanding[requester][node][i]) begin
+          sent_frame s = outstanding[requester][node][i];
+          int d = psn_diff(ack_psn, s.psn);
+          bit covered = (d >= 1 && d < 24'h80_0000);
+          int bit_index = psn_diff(s.psn, ack_psn) - 1;
+          if (bit_index >= 0 && bit_index < 64 && sack[63-bit_index]) covered = 1;
+          if (covered && !s.has_get) covered_frames.push_back(s);
+        end
+        foreach (covered_frames[i]) answer(requester, node, covered_frames[i]);
+      end
+    endfunction
+
+    //------------------------------------------------------------------------
+    // CQ ring writes at the memory port
+    //------------------------------------------------------------------------
+    function void on_cq_write(int node, longint unsigned line, bit [511:0] old_data,
+                              bit [511:0] new_data, bit [63:0] strb);
+      int size = 1 << cq_log2[node];
+      for (int g = 0; g < 4; g++) begin
+        longint unsigned addr = line * 64 + g * 16;
+        int position;
+        bit [127:0] merged;
+        if (strb[g*16+:16] == 0) continue;
+        if (addr < CQ_BASE || addr >= CQ_BASE + 16 * size) continue;
+        merged = old_data[g*128+:128];
+        for (int b = 0; b < 16; b++) if (strb[g*16+b]) merged[b*8+:8] = new_data[g*128+b*8+:8];
+        if (merged == old_data[g*128+:128]) continue;
+        position = int'((addr - CQ_BASE) / 16);
+        check(position == cqe_written[node] % size, $sformatf(
+              "node %0d CQE written at ring position %0d, next is %0d",
+              node,
+              position,
+              cqe_written[node] % size
+              ));
+        check(((cqe_written[node] - cq_head_seen[node]) & 16'hFFFF) < size, $sformatf(
+              "node %0d CQE %0d written over an unconsumed entry (head %0d)",
+              node,
+              cqe_written[node],
+              cq_head_seen[node]
+              ));
+        cqe_written[node]++;
+      end
+    endfunction
+  endclass
+
+  // Bench-wide state shared by the modules and the host models
+  fabric net = new();
+  sparse_mem memories[MAX_NODES];
+
+  // Memory and MAC knobs per node
+  int mem_latency[MAX_NODES];
+  int mem_ready_pct[MAX_NODES];
+  int mem_valid_pct[MAX_NODES];
+  bit mem_hold_b[MAX_NODES];
+  int mac_tx_ready_pct[MAX_NODES];
+  int mac_rx_valid_pct[MAX_NODES];
+  bit mac_rx_gate[MAX_NODES];
+
+  // Memory model activity, for reports
+  int mem_reads[MAX_NODES];
+  int mem_writes[MAX_NODES];
+  int mem_open[MAX_NODES];
+endpackage

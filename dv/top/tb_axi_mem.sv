@@ -1,0 +1,193 @@
+// AXI4 memory model
+module tb_axi_mem #(
+    parameter int NODE = 0
+) (
+    input  logic         clk,
+    input  logic         rst,
+    input  logic [  9:0] awid,
+    input  logic [ 63:0] awaddr,
+    input  logic [  7:0] awlen,
+    input  logic [  2:0] awsize,
+    input  logic [  1:0] awburst,
+    input  logic         awvalid,
+    output logic         awready,
+    input  logic [511:0] wdata,
+    input  logic [ 63:0] wstrb,
+    input  logic         wlast,
+    input  logic         wvalid,
+    output logic         wready,
+    output logic [  9:0] bid,
+    output logic [  1:0] bresp,
+    output logic         bvalid,
+    input  logic         bready,
+    input  logic [  9:0] arid,
+    input  logic [ 63:0] araddr,
+    input  logic [  7:0] arlen,
+    input  logic [  2:0] arsize,
+    input  logic [  1:0] arburst,
+    input  logic         arvalid,
+    output logic         arready,
+    output logic [  9:0] rid,
+    output logic [511:0] rdata,
+    output logic [  1:0] rresp,
+    output logic         rlast,
+    output logic         rvalid,
+    input  logic         rready
+);
+  import mr_tb_pkg::*;
+
+  typedef struct {
+    int id;
+    longint unsigned addr;
+    int beats;
+    int done;
+    longint unsigned ready_at;
+  } burst_t;
+
+  typedef struct {
+    bit [511:0] data;
+    bit [63:0]  strb;
+    bit         last;
+  } beat_t;
+
+  burst_t          reads             [$];
+  burst_t          writes            [$];
+  burst_t          responses         [$];
+  beat_t           beats             [$];
+  int              read_current = -1;
+  longint unsigned cycle;
+
+  function automatic bit chance(int pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  function automatic void check_burst(string kind, longint unsigned addr, int len, int size,
+                                      int burst);
+    check(size == 6, $sformatf("node %0d %s size %0d is the full beat", NODE, kind, size));
+    check(burst == 1, $sformatf("node %0d %s burst is INCR", NODE, kind));
+    check(addr % 64 == 0, $sformatf("node %0d %s address %h aligned to the beat", NODE, kind, addr
+          ));
+    check((addr % 4096) + (len + 1) * 64 <= 4096, $sformatf(
+          "node %0d %s at %h of %0d beats crosses 4 KB", NODE, kind, addr, len + 1));
+  endfunction
+
+  // Pick the oldest entry of a random ready ID, so IDs return out of order
+  function automatic int pick(ref burst_t list[$]);
+    int candidates[$];
+    foreach (list[i]) begin
+      bit first_of_id = 1;
+      for (int j = 0; j < i; j++) if (list[j].id == list[i].id) first_of_id = 0;
+      if (first_of_id && list[i].ready_at <= cycle) candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  always @(posedge clk) begin
+    cycle = net.cycle;
+    if (rst) begin
+      reads.delete();
+      writes.delete();
+      responses.delete();
+      beats.delete();
+      read_current = -1;
+      awready <= 0;
+      wready <= 0;
+      arready <= 0;
+      bvalid <= 0;
+      rvalid <= 0;
+      bid <= 0;
+      bresp <= 0;
+      rid <= 0;
+      rdata <= 0;
+      rresp <= 0;
+      rlast <= 0;
+    end else begin
+      // Accept read and write addresses
+      if (arvalid && arready) begin
+        burst_t b;
+        check_burst("read", araddr, arlen, arsize, arburst);
+        b.id = arid;
+        b.addr = araddr;
+        b.beats = arlen + 1;
+        b.done = 0;
+        b.ready_at = cycle + mem_latency[NODE];
+        reads.push_back(b);
+        mem_reads[NODE]++;
+      end
+      if (awvalid && awready) begin
+        burst_t b;
+        check_burst("write", awaddr, awlen, awsize, awburst);
+        b.id = awid;
+        b.addr = awaddr;
+        b.beats = awlen + 1;
+        b.done = 0;
+        writes.push_back(b);
+        mem_writes[NODE]++;
+      end
+      if (wvalid && wready) begin
+        beat_t w;
+        w.data = wdata;
+        w.strb = wstrb;
+        w.last = wlast;
+        beats.push_back(w);
+      end
+
+      // Apply W beats in AW order
+      while (writes.size() > 0 && beats.size() > 0) begin
+        automatic beat_t w = beats.pop_front();
+        automatic longint unsigned line = (writes[0].addr >> 6) + writes[0].done;
+        automatic bit [511:0] old = memories[NODE].read_line(line);
+        net.on_cq_write(NODE, line, old, w.data, w.strb);
+        memories[NODE].write_line(line, w.data, w.strb, 1, cycle);
+        writes[0].done++;
+        check(w.last == (writes[0].done == writes[0].beats), $sformatf(
+              "node %0d WLAST on beat %0d of %0d", NODE, writes[0].done, writes[0].beats));
+        if (writes[0].done == writes[0].beats || w.last) begin
+          automatic burst_t b = writes.pop_front();
+          b.ready_at = cycle + mem_latency[NODE];
+          responses.push_back(b);
+        end
+      end
+      check(beats.size() < 1024, $sformatf("node %0d W beats far ahead of AW", NODE));
+
+      // B channel
+      if (bvalid && bready) bvalid <= 0;
+      if ((!bvalid || bready) && !mem_hold_b[NODE] && chance(mem_valid_pct[NODE])) begin
+        automatic int k = pick(responses);
+        if (k >= 0) begin
+          bid <= 10'(responses[k].id);
+          bresp <= 0;
+          bvalid <= 1;
+          responses.delete(k);
+        end
+      end
+
+      // R channel, one burst at a time
+      if (rvalid && rready) begin
+        rvalid <= 0;
+        reads[read_current].done++;
+        if (reads[read_current].done == reads[read_current].beats) begin
+          reads.delete(read_current);
+          read_current = -1;
+        end
+      end
+      if ((!rvalid || rready) && chance(mem_valid_pct[NODE])) begin
+        if (read_current < 0) read_current = pick(reads);
+        if (read_current >= 0) begin
+          automatic burst_t b = reads[read_current];
+          rid <= 10'(b.id);
+          rdata <= memories[NODE].read_line((b.addr >> 6) + b.done);
+          rresp <= 0;
+          rlast <= (b.done + 1 == b.beats);
+          rvalid <= 1;
+        end
+      end
+
+      mem_open[NODE] = reads.size() + writes.size() + responses.size() + beats.size();
+      awready <= chance(mem_ready_pct[NODE]);
+      wready  <= chance(mem_ready_pct[NODE]);
+      arready <= chance(mem_ready_pct[NODE]);
+    end
+  end
+endmodule

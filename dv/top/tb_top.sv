@@ -1,0 +1,374 @@
+// Top-level testbench of several engines
+`timescale 1ns / 1ps
+
+module tb_top;
+  import mr_tb_pkg::*;
+  import mr_host_pkg::*;
+
+  parameter int NODES = 2;
+
+  logic clk = 0;
+  always #0.8695 clk = ~clk;
+
+  virtual mr_node_if vifs[NODES];
+  host hosts[NODES];
+  ref_model model;
+  longint unsigned max_cycles;
+
+  bit checking = 0;
+
+  always @(posedge clk) net.cycle++;
+
+  for (genvar i = 0; i < NODES; i++) begin : g_node
+    mr_node_if port_if (clk);
+
+    wire [  9:0] m_axi_awid;
+    wire [ 63:0] m_axi_awaddr;
+    wire [  7:0] m_axi_awlen;
+    wire [  2:0] m_axi_awsize;
+    wire [  1:0] m_axi_awburst;
+    wire         m_axi_awvalid;
+    wire         m_axi_awready;
+    wire [511:0] m_axi_wdata;
+    wire [ 63:0] m_axi_wstrb;
+    wire         m_axi_wlast;
+    wire         m_axi_wvalid;
+    wire         m_axi_wready;
+    wire [  9:0] m_axi_bid;
+    wire [  1:0] m_axi_bresp;
+    wire         m_axi_bvalid;
+    wire         m_axi_bready;
+    wire [  9:0] m_axi_arid;
+    wire [ 63:0] m_axi_araddr;
+    wire [  7:0] m_axi_arlen;
+    wire [  2:0] m_axi_arsize;
+    wire [  1:0] m_axi_arburst;
+    wire         m_axi_arvalid;
+    wire         m_axi_arready;
+    wire [  9:0] m_axi_rid;
+    wire [511:0] m_axi_rdata;
+    wire [  1:0] m_axi_rresp;
+    wire         m_axi_rlast;
+    wire         m_axi_rvalid;
+    wire         m_axi_rready;
+    wire [511:0] tx_tdata;
+    wire [ 63:0] tx_tkeep;
+    wire         tx_tvalid;
+    wire         tx_tready;
+    wire         tx_tlast;
+    wire [511:0] rx_tdata;
+    wire [ 63:0] rx_tkeep;
+    wire         rx_tvalid;
+    wire         rx_tready;
+    wire         rx_tlast;
+    wire         rx_tuser;
+    wire         rst = port_if.rst;
+
+    initial vifs[i] = port_if;
+
+    mr_engine_small u_dut (
+        .clk(clk),
+        .rst(rst),
+        .s_axil_awaddr(port_if.awaddr),
+        .s_axil_awvalid(port_if.awvalid),
+        .s_axil_awready(port_if.awready),
+        .s_axil_wdata(port_if.wdata),
+        .s_axil_wstrb(port_if.wstrb),
+        .s_axil_wvalid(port_if.wvalid),
+        .s_axil_wready(port_if.wready),
+        .s_axil_bresp(port_if.bresp),
+        .s_axil_bvalid(port_if.bvalid),
+        .s_axil_bready(port_if.bready),
+        .s_axil_araddr(port_if.araddr),
+        .s_axil_arvalid(port_if.arvalid),
+        .s_axil_arready(port_if.arready),
+        .s_axil_rdata(port_if.rdata),
+        .s_axil_rresp(port_if.rresp),
+        .s_axil_rvalid(port_if.rvalid),
+        .s_axil_rready(port_if.rready),
+        .m_axi_awid(m_axi_awid),
+        .m_axi_awaddr(m_axi_awaddr),
+        .m_axi_awlen(m_axi_awlen),
+        .m_axi_awsize(m_axi_awsize),
+        .m_axi_awburst(m_axi_awburst),
+        .m_axi_awvalid(m_axi_awvalid),
+        .m_axi_awready(m_axi_awready),
+        .m_axi_wdata(m_axi_wdata),
+        .m_axi_wstrb(m_axi_wstrb),
+        .m_axi_wlast(m_axi_wlast),
+        .m_axi_wvalid(m_axi_wvalid),
+        .m_axi_wready(m_axi_wready),
+        .m_axi_bid(m_axi_bid),
+        .m_axi_bresp(m_axi_bresp),
+        .m_axi_bvalid(m_axi_bvalid),
+        .m_axi_bready(m_axi_bready),
+        .m_axi_arid(m_axi_arid),
+        .m_axi_araddr(m_axi_araddr),
+        .m_axi_arlen(m_axi_arlen),
+        .m_axi_arsize(m_axi_arsize),
+        .m_axi_arburst(m_axi_arburst),
+        .m_axi_arvalid(m_axi_arvalid),
+        .m_axi_arready(m_axi_arready),
+        .m_axi_rid(m_axi_rid),
+        .m_axi_rdata(m_axi_rdata),
+        .m_axi_rresp(m_axi_rresp),
+        .m_axi_rlast(m_axi_rlast),
+        .m_axi_rvalid(m_axi_rvalid),
+        .m_axi_rready(m_axi_rready),
+        .m_axis_tx_tdata(tx_tdata),
+        .m_axis_tx_tkeep(tx_tkeep),
+        .m_axis_tx_tvalid(tx_tvalid),
+        .m_axis_tx_tready(tx_tready),
+        .m_axis_tx_tlast(tx_tlast),
+        .s_axis_rx_tdata(rx_tdata),
+        .s_axis_rx_tkeep(rx_tkeep),
+        .s_axis_rx_tvalid(rx_tvalid),
+        .s_axis_rx_tready(rx_tready),
+        .s_axis_rx_tlast(rx_tlast),
+        .s_axis_rx_tuser(rx_tuser),
+        .irq(port_if.irq)
+    );
+
+    tb_axi_mem #(
+        .NODE(i)
+    ) u_mem (
+        .clk(clk),
+        .rst(rst),
+        .awid(m_axi_awid),
+        .awaddr(m_axi_awaddr),
+        .awlen(m_axi_awlen),
+        .awsize(m_axi_awsize),
+        .awburst(m_axi_awburst),
+        .awvalid(m_axi_awvalid),
+        .awready(m_axi_awready),
+        .wdata(m_axi_wdata),
+        .wstrb(m_axi_wstrb),
+        .wlast(m_axi_wlast),
+        .wvalid(m_axi_wvalid),
+        .wready(m_axi_wready),
+        .bid(m_axi_bid),
+        .bresp(m_axi_bresp),
+        .bvalid(m_axi_bvalid),
+        .bready(m_axi_bready),
+        .arid(m_axi_arid),
+        .araddr(m_axi_araddr),
+        .arlen(m_axi_arlen),
+        .arsize(m_axi_arsize),
+        .arburst(m_axi_arburst),
+        .arvalid(m_axi_arvalid),
+        .arready(m_axi_arready),
+        .rid(m_axi_rid),
+        .rdata(m_axi_rdata),
+        .rresp(m_axi_rresp),
+        .rlast(m_axi_rlast),
+        .rvalid(m_axi_rvalid),
+        .rready(m_axi_rready)
+    );
+
+    tb_mac #(
+        .NODE(i)
+    ) u_mac (
+        .clk(clk),
+        .rst(rst),
+        .tx_tdata(tx_tdata),
+        .tx_tkeep(tx_tkeep),
+        .tx_tvalid(tx_tvalid),
+        .tx_tready(tx_tready),
+        .tx_tlast(tx_tlast),
+        .rx_tdata(rx_tdata),
+        .rx_tkeep(rx_tkeep),
+        .rx_tvalid(rx_tvalid),
+        .rx_tready(rx_tready),
+        .rx_tlast(rx_tlast),
+        .rx_tuser(rx_tuser)
+    );
+
+    // Copy the register port into wires, because Verilator takes no interface signals in assertions
+    wire axil_arready = port_if.arready;
+    wire axil_awready = port_if.awready;
+    wire axil_bready = port_if.bready;
+    wire [1:0] axil_bresp = port_if.bresp;
+    wire axil_bvalid = port_if.bvalid;
+    wire axil_irq = port_if.irq;
+    wire [31:0] axil_rdata = port_if.rdata;
+    wire axil_rready = port_if.rready;
+    wire [1:0] axil_rresp = port_if.rresp;
+    wire axil_rvalid = port_if.rvalid;
+    wire axil_wready = port_if.wready;
+
+    // Outputs quiet in reset and in the first cycle after it
+    a_reset_quiet :
+    assert property (@(posedge clk) checking && (rst || $past(
+        rst
+    )) |-> !axil_awready && !axil_wready && !axil_arready && !axil_bvalid && !axil_rvalid &&
+        !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_bready && !m_axi_rready &&
+        !tx_tvalid && !rx_tready && !axil_irq)
+    else begin
+      errors_seen++;
+      $error(
+          "node %0d output active in reset or the cycle after (rst %b, past %b): axil %b axi %b tx %b rx %b irq %b",
+          i, $sampled(rst), $past(rst), $sampled({axil_awready, axil_wready, axil_arready,
+                                                  axil_bvalid, axil_rvalid}),
+          $sampled({m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_axi_bready, m_axi_rready}),
+          $sampled(tx_tvalid), $sampled(rx_tready), $sampled(axil_irq));
+    end
+
+    // Known control outputs out of reset
+    a_known :
+    assert property (@(posedge clk) disable iff (rst) !$isunknown(
+        {
+          axil_awready,
+          axil_wready,
+          axil_arready,
+          axil_bvalid,
+          axil_rvalid,
+          m_axi_awvalid,
+          m_axi_wvalid,
+          m_axi_arvalid,
+          m_axi_bready,
+          m_axi_rready,
+          tx_tvalid,
+          rx_tready,
+          axil_irq
+        }
+    ))
+    else begin
+      errors_seen++;
+      $error("node %0d control output unknown", i);
+    end
+
+    // Valid held with a stable payload until ready
+    a_axil_b_stable :
+    assert property (@(posedge clk) disable iff (rst) axil_bvalid && !axil_bready |=>
+        axil_bvalid && $stable(
+        axil_bresp
+    ))
+    else begin
+      errors_seen++;
+      $error("node %0d AXI4-Lite B dropped before ready", i);
+    end
+
+    a_axil_r_stable :
+    assert property (@(posedge clk) disable iff (rst) axil_rvalid && !axil_rready |=>
+        axil_rvalid && $stable(
+        {axil_rdata, axil_rresp}
+    ))
+    else begin
+      errors_seen++;
+      $error("node %0d AXI4-Lite R dropped before ready", i);
+    end
+
+    a_aw_stable :
+    assert property (@(posedge clk) disable iff (rst) m_axi_awvalid && !m_axi_awready |=>
+        m_axi_awvalid && $stable(
+        {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+    ))
+    else begin
+      errors_seen++;
+      $error("node %0d AW dropped before ready", i);
+    end
+
+    a_w_stable :
+    assert property (@(posedge clk) disable iff (rst) m_axi_wvalid && !m_axi_wready |=>
+        m_axi_wvalid && $stable(
+        {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+    ))
+    else begin
+      errors_seen++;
+      $error("node %0d W dropped before ready", i);
+    end
+
+    a_ar_stable :
+    assert property (@(posedge clk) disable iff (rst) m_axi_arvalid && !m_axi_arready |=>
+        m_axi_arvalid && $stable(
+        {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+    ))
+    else begin
+      errors_seen++;
+      $error("node %0d AR dropped before ready", i);
+    end
+
+    a_tx_stable :
+    assert property (@(posedge clk) disable iff (rst) tx_tvalid && !tx_tready |=> tx_tvalid && $stable(
+        {tx_tdata, tx_tkeep, tx_tlast}
+    ))
+    else begin
+      errors_seen++;
+      $error("node %0d TX beat dropped before ready", i);
+    end
+  end
+
+  `include "tb_tests.svh"
+
+  task automatic report_state();
+    for (int n = 0; n < NODES; n++) begin
+      int values[NUM_COUNTERS];
+      bit [31:0] status;
+      $display(
+          "node %0d: %0d WQEs posted, %0d CQEs, %0d REQ %0d RESP %0d ACK sent, %0d frames delivered",
+          n, hosts[n].posted.size(), hosts[n].cq_count, net.tx_frames[n][FT_REQ],
+          net.tx_frames[n][FT_RESP], net.tx_frames[n][FT_ACK], net.rx_delivered[n]);
+      for (int i = hosts[n].cq_count; i < hosts[n].posted.size() && i < hosts[n].cq_count + 3; i++)
+      $display("  waiting: %s", hosts[n].posted[i].describe());
+      hosts[n].read_counters(values);
+      hosts[n].read_reg(REG_STATUS, status);
+      $display("  counters %p, STATUS %h", values, status);
+      $display("  memory: %0d reads, %0d writes, %0d open", mem_reads[n], mem_writes[n],
+               mem_open[n]);
+    end
+  endtask
+
+  // Watchdog
+  initial begin
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 600000;
+    wait (net.cycle >= max_cycles);
+    report_state();
+    $fatal(1, "watchdog: test ran past %0d cycles", max_cycles);
+  end
+
+  initial begin
+    string test;
+    string capture_dir;
+    if (!$value$plusargs("TEST=%s", test)) test = "put_get";
+    if (!$value$plusargs("CAPTURE_DIR=%s", capture_dir)) begin
+      capture_dir = "build/test";
+      void'($system({"mkdir -p ", capture_dir}));
+    end
+    net.nodes = NODES;
+    net.test_name = test;
+    net.verbose = $test$plusargs("VERBOSE");
+    for (int n = 0; n < NODES; n++) begin
+      memories[n] = new(n);
+      mem_latency[n] = 115;
+      mem_ready_pct[n] = 100;
+      mem_valid_pct[n] = 100;
+      mac_tx_ready_pct[n] = 100;
+      mac_rx_valid_pct[n] = 100;
+    end
+    model = new(memories, NODES);
+    #0;
+    for (int n = 0; n < NODES; n++) begin
+      hosts[n] = new(n, vifs[n], memories[n], model);
+      hosts[n].idle_signals();
+      drive_reset(n, 1);
+    end
+    net.open_captures(capture_dir);
+    repeat (3) @(posedge clk);
+    checking = 1;
+    repeat (5) @(posedge clk);
+    for (int n = 0; n < NODES; n++) drive_reset(n, 0);
+    repeat (2) @(posedge clk);
+
+    $display("[%0t] test %s with %0d engines", $time, test, NODES);
+    run_test(test);
+
+    for (int n = 0; n < NODES; n++) if (hosts[n].cq_running) hosts[n].stop_service();
+    net.close_captures();
+    if ($test$plusargs("CAPTURE_CHECK")) check_captures(capture_dir, test);
+    $display("[%0t] %0d checks, %0d failed, %0d fence violations", $time, checks_run, errors_seen,
+             net.fence_violations);
+    if (errors_seen == 0 && checks_run > 0) $display("TEST PASSED");
+    else $error("test %s failed", test);
+    $finish;
+  end
+endmodule
