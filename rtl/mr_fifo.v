@@ -65,8 +65,11 @@ module mr_fifo #(
         end
       end
     end else begin : g_ram
-      // Large FIFOs keep their entries in a RAM with a registered read, so
-      // the head is prefetched into a two-entry output queue.
+      // Large FIFOs keep their entries in a RAM with a registered read. The
+      // head is prefetched into a two-entry output queue, a push into an
+      // empty FIFO goes straight to that queue, and a word that arrives from
+      // the RAM while the queue is empty is shown at once. The FIFO is then
+      // never empty at its output while it holds a word, as the flop FIFO.
       reg [ADDR_W-1:0] wr_ptr_reg;
       reg [ADDR_W-1:0] rd_ptr_reg;
       reg [ADDR_W:0] stored_reg;
@@ -80,11 +83,19 @@ module mr_fifo #(
       wire [2:0] out_planned = {1'b0, out_count_reg} + {2'b00, fetch_reg};
       wire fetch = (stored_reg != {(ADDR_W + 1) {1'b0}}) &&
           ((out_planned < 3'd2) || ((out_planned == 3'd2) && pop));
-      wire out_push = fetch_reg;
-      wire [0:0] out_tail = out_head_reg + out_count_reg[0];
+      wire show_ram = (out_count_reg == 2'd0) && fetch_reg;
+      wire out_take = pop && !show_ram;
+      wire fetch_in = fetch_reg && !(show_ram && pop);
 
-      assign m_valid = (out_count_reg != 2'd0);
-      assign m_data  = out_data_reg[out_head_reg];
+      // Route a push to the output queue while the RAM holds nothing older
+      wire [2:0] out_filled = {1'b0, out_count_reg} + {2'b00, fetch_in};
+      wire direct = push && (stored_reg == {(ADDR_W + 1) {1'b0}}) && (out_filled < 3'd2);
+      wire ram_push = push && !direct;
+      wire [0:0] out_tail = out_head_reg + out_count_reg[0];
+      wire [0:0] out_tail_next = out_head_reg + out_count_reg[0] + fetch_in;
+
+      assign m_valid = (out_count_reg != 2'd0) || fetch_reg;
+      assign m_data  = show_ram ? ram_data : out_data_reg[out_head_reg];
 
       mr_ram_1r1w #(
           .WIDTH (WIDTH),
@@ -92,7 +103,7 @@ module mr_fifo #(
           .ADDR_W(ADDR_W)
       ) u_ram (
           .clk(clk),
-          .wr_en(push),
+          .wr_en(ram_push),
           .wr_addr(wr_ptr_reg),
           .wr_data(s_data),
           .rd_en(fetch),
@@ -108,17 +119,18 @@ module mr_fifo #(
           stored_reg <= {(ADDR_W + 1) {1'b0}};
           fetch_reg  <= 1'b0;
         end else begin
-          if (push) wr_ptr_reg <= wr_ptr_reg + 1'b1;
+          if (ram_push) wr_ptr_reg <= wr_ptr_reg + 1'b1;
           if (fetch) rd_ptr_reg <= rd_ptr_reg + 1'b1;
-          if (push && !fetch) stored_reg <= stored_reg + 1'b1;
-          else if (fetch && !push) stored_reg <= stored_reg - 1'b1;
+          if (ram_push && !fetch) stored_reg <= stored_reg + 1'b1;
+          else if (fetch && !ram_push) stored_reg <= stored_reg - 1'b1;
           fetch_reg <= fetch;
         end
       end
 
-      // Output queue
+      // Output queue, the fetched word ahead of a direct push
       always @(posedge clk) begin
-        if (out_push) out_data_reg[out_tail] <= ram_data;
+        if (fetch_in) out_data_reg[out_tail] <= ram_data;
+        if (direct) out_data_reg[fetch_in ? out_tail_next : out_tail] <= s_data;
       end
 
       always @(posedge clk) begin
@@ -126,9 +138,8 @@ module mr_fifo #(
           out_head_reg  <= 1'b0;
           out_count_reg <= 2'd0;
         end else begin
-          if (pop) out_head_reg <= out_head_reg + 1'b1;
-          if (out_push && !pop) out_count_reg <= out_count_reg + 1'b1;
-          else if (pop && !out_push) out_count_reg <= out_count_reg - 1'b1;
+          if (out_take) out_head_reg <= out_head_reg + 1'b1;
+          out_count_reg <= out_count_reg + {1'b0, fetch_in} + {1'b0, direct} - {1'b0, out_take};
         end
       end
     end

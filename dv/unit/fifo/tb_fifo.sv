@@ -76,6 +76,10 @@ module tb_fifo;
         void'(model.pop_front());
       end
       if (s_valid && s_ready_ram) model.push_back(s_data);
+      if ((count_ram != 0) !== m_valid_ram) begin
+        $error("RAM FIFO holds %0d words but shows valid %b", count_ram, m_valid_ram);
+        errors = errors + 1;
+      end
       if (count_ram !== count_flop) begin
         $error("counts differ: %0d %0d", count_ram, count_flop);
         errors = errors + 1;
