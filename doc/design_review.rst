@@ -27,51 +27,51 @@ First review
      - Atomics take a sequence in ring order and wait while 32 are issued
        and not committed.
      - Atomics come in a later release. The gate is in the issue window
-       (``unit_issue_window``).
+       (``unit_issue_window_s1``).
    * - DR2
      - A duplicated RESP or a repeated SACK bit retires a frame twice, the
        fence counter drops early and later underflows.
      - fence violation, hang
      - Descriptors are open, answered or retired, and only a move out of
        open acts. Later copies are dropped and counted.
-     - ``top_dup_resp_fence``, ``unit_reliability``, protocol model
+     - ``top_duplicate_answers_s1``, ``unit_reliability_s1``, protocol model
    * - DR3
      - After a reset, a peer's old PSNs are taken for a new session's.
      - double atomic, lost PUT
      - A session epoch in each peer entry, carried in every frame. Frames
        of another epoch are dropped.
-     - ``top_session_epoch``, protocol model
+     - ``top_session_epoch_s1``, protocol model
    * - DR4
      - A peer re-enabled while the responder still executes its old frame
        sets a bit of the new session.
      - lost PUT
      - Leaving DOWN waits until the peer is quiet.
-     - ``top_down_reenable_busy``, ``unit_regs``
+     - ``top_reenable_during_write_s1``, ``unit_regs_s1``
    * - DR5
      - DOWN while a RESP is being landed completes the GET early, and the
        late data lands in a reused buffer.
      - write after CQE
      - Answered frames finish their writes and retire normally. Only queued
        and open requests complete with PEER_DOWN.
-     - ``top_down_during_landing``
+     - ``top_down_during_landing_s1``
    * - DR6
      - A GET flood fills the responder's descriptor queue and a valid frame
        is dropped.
      - hang
      - A response credit per peer, and descriptor partitions per source to
        match.
-     - ``top_get_flood``
+     - ``top_get_flood_s1``
    * - DR7
      - A request longer than the MTU register never fits a frame.
      - livelock
      - The decoder fails it with OVER_MTU.
-     - ``top_mtu_boundaries``, ``unit_wqe_decode``
+     - ``top_mtu_edges_s1``, ``unit_wqe_decode_s1``
    * - DR8
      - A fence per episode makes both rate targets unreachable.
      - target
      - Dispatch runs one fence epoch ahead, and the rate test runs without
        fences and reports the fenced figure.
-     - ``top_fence_per_episode``, rate bench
+     - ``top_fence_per_episode_s1``, ``top_rate_small_s1``
    * - DR9
      - The large build's image and tracking RAM cannot take the fetch rate.
      - target
@@ -81,12 +81,12 @@ First review
      - The next-slot RAM needs two hops and two appends per cycle.
      - target
      - Two copies of the next-slot RAM written through an append FIFO.
-     - ``unit_packer``
+     - ``unit_packer_s1``
    * - DR11
      - Inline WQEs take several slots, so fewer requests fit the ring.
      - capacity
      - No fix. The specification states the slot cost of inline data.
-     - ``top_ring_full_in_flight``
+     - ``top_ring_in_flight_s1``
 
 Second review
 -------------
@@ -114,14 +114,14 @@ Second review
      - hang
      - A peer is eligible only while its next PSN minus its base PSN is
        below 255.
-     - ``unit_reliability``, ``unit_packer``
+     - ``unit_reliability_s1``, ``unit_packer_s1``
    * - 3
      - Fence-held frames fill the payload buffer and block a retransmission
        or a RESP.
      - deadlock
      - RESP frames are built in their own buffer. Next-epoch REQ frames may
        take at most half of the payload buffer.
-     - ``top_get_flood``; the retransmission reserve comes with
+     - ``top_get_flood_s1``; the retransmission reserve comes with
        retransmission.
    * - 4
      - A frame of an old session waits in TX while the peer is taken DOWN and
@@ -135,7 +135,7 @@ Second review
      - deadlock
      - Duplicates use a separate pool, and a duplicate that does not fit is
        dropped and counted.
-     - ``unit_resp_build``
+     - ``unit_resp_build_s1``
    * - 6
      - A late duplicate to a closed window fails the key check and takes the
        link down.

@@ -160,64 +160,87 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def run_one(row, sim_run, sim_elab, tests):
+    """Apply one row to its own copy of the tree and run its test there."""
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
+                        ignore=shutil.ignore_patterns("mutants"))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        text = handle.readlines()
+    number = int(row["line"]) - 1
+    if number >= len(text) or text[number].strip() != row["old"]:
+        return "line is gone"
+    text[number] = text[number].replace(row["old"], row["new"])
+    with open(target, "w") as handle:
+        handle.writelines(text)
+    name, flist, top, seed = tests[row["test"]][:4]
+    plus = tests[row["test"]][5:]
+    flist = flist.replace("${MR_ROOT}", work)
+    env = dict(os.environ, MR_ROOT=work)
+    log = os.path.join(work, "run.log")
+    elab = "%s -f %s --top %s" % (sim_elab, flist, top)
+    with open(log, "w") as handle:
+        built = subprocess.run(elab, shell=True, cwd=work, env=env, stdout=handle,
+                               stderr=subprocess.STDOUT, timeout=900).returncode == 0
+    if not built:
+        return "does not build"
+    command = "%s -f %s --top %s --seed %s %s" % (sim_run, flist, top, seed, " ".join(plus))
+    try:
+        with open(log, "w") as handle:
+            code = subprocess.run(command, shell=True, cwd=work, env=env, stdout=handle,
+                                  stderr=subprocess.STDOUT, timeout=900).returncode
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    with open(log) as handle:
+        output = handle.read()
+    if "TEST PASSED" in output and code == 0:
+        return "survived"
+    return "killed"
+
+
 def run(selected_units, sim_run, sim_elab, tests_list):
-    """Apply each row to a copy of the tree and run its test there."""
+    """Run the selected rows in parallel and record each verdict."""
+    from concurrent.futures import ThreadPoolExecutor
     tests = {}
     with open(tests_list) as handle:
         for row in handle:
             parts = row.split()
             if parts and not parts[0].startswith("#"):
                 tests[parts[0]] = parts
-    killed = survived = broken = 0
-    for row in read_table():
-        if selected_units and row["unit"] not in selected_units:
-            continue
-        work = os.path.join(ROOT, "build", "mutants", row["id"])
-        shutil.rmtree(work, ignore_errors=True)
-        for folder in ("rtl", "dv"):
-            shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
-                            ignore=shutil.ignore_patterns("mutants"))
-        target = os.path.join(work, row["file"])
-        with open(target) as handle:
-            text = handle.readlines()
-        number = int(row["line"]) - 1
-        if text[number].strip() != row["old"]:
-            print("mutants: %s line is gone" % row["id"])
-            broken += 1
-            continue
-        text[number] = text[number].replace(row["old"], row["new"])
-        with open(target, "w") as handle:
-            handle.writelines(text)
-        name, flist, top, seed = tests[row["test"]][:4]
-        plus = tests[row["test"]][5:]
-        flist = flist.replace("${MR_ROOT}", work)
-        env = dict(os.environ, MR_ROOT=work)
-        log = os.path.join(work, "run.log")
-        elab = "%s -f %s --top %s" % (sim_elab, flist, top)
-        with open(log, "w") as handle:
-            built = subprocess.run(elab, shell=True, cwd=work, env=env, stdout=handle,
-                                   stderr=subprocess.STDOUT, timeout=900).returncode == 0
-        if not built:
-            print("mutants: %s does not build" % row["id"])
-            broken += 1
-            continue
-        command = "%s -f %s --top %s --seed %s %s" % (sim_run, flist, top, seed, " ".join(plus))
-        with open(log, "w") as handle:
-            code = subprocess.run(command, shell=True, cwd=work, env=env,
-                                  stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=900).returncode
-        with open(log) as handle:
-            output = handle.read()
-        if "TEST PASSED" in output and code == 0:
-            verdict = "survived"
-            survived += 1
-        else:
-            verdict = "killed"
-            killed += 1
+    rows = read_table()
+    chosen = [r for r in rows if not selected_units or r["unit"] in selected_units]
+    jobs = int(os.environ.get("JOBS", "4"))
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        verdicts = list(pool.map(lambda r: run_one(r, sim_run, sim_elab, tests), chosen))
+    for row, verdict in zip(chosen, verdicts):
+        row["result"] = verdict
         print("mutants: %s %s %s:%s by %s: %s" % (row["id"], row["unit"], row["file"],
                                                  row["line"], row["test"], verdict))
-    print("mutants: %d killed, %d survived, %d did not build" % (killed, survived, broken))
-    return survived == 0 and broken == 0
+    waivers = {}
+    waiver_file = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
+    if os.path.exists(waiver_file):
+        with open(waiver_file) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    key, reason = line.split(None, 1)
+                    waivers[key] = reason.strip()
+    if len(waivers) > 2:
+        print("mutants: %d waivers, at most 2 are allowed" % len(waivers))
+        return False
+    for index, row in enumerate(chosen):
+        if verdicts[index] == "survived" and row["id"] in waivers:
+            verdicts[index] = "waived"
+            row["result"] = "survived, waived"
+            print("mutants: %s waived: %s" % (row["id"], waivers[row["id"]]))
+    write_table(rows)
+    count = {v: verdicts.count(v) for v in set(verdicts)}
+    print("mutants: %d killed, %d survived, %d other" % (
+        count.get("killed", 0), count.get("survived", 0),
+        len(verdicts) - count.get("killed", 0) - count.get("survived", 0)))
+    return all(v in ("killed", "waived") for v in verdicts) and len(verdicts) > 0
 
 
 if __name__ == "__main__":
