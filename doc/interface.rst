@@ -493,9 +493,10 @@ LADDR as the frame forms. A frame is sent only when all its data is present.
 
 REQ frames take consecutive PSNs per destination, starting at 0 when the peer
 goes UP, modulo 2\ :sup:`24`. They leave in PSN order. A destination has at
-most 255 frames between its oldest unretired PSN and its next PSN, counting
+most 256 frames from its oldest unretired PSN to the last PSN sent, counting
 retired frames above the oldest unretired one, so a new PSN never reuses the
-descriptor of an unretired frame.
+descriptor of an unretired frame and always falls in the peer's receive
+window. Formation normally stops a destination at 255 and may send one more.
 
 TX sends ACK frames first, then RESP frames, then REQ frames, choosing only
 between whole frames.

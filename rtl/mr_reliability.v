@@ -259,7 +259,11 @@ module mr_reliability #(
   // Frame acceptance
   // Hold frames while a decision owns the write port or the retire queue is short.
   wire              ret_room = (ret_count <= RET_ROOM_MAX[RET_ADDR_W:0]);
-  assign s_frm_ready = !dq_valid && ret_room;
+  // Refuse a 257th outstanding frame, which would reuse the descriptor of the
+  // oldest. The packer's window check normally stops a peer one frame
+  // earlier, but it reads a registered flag and can overshoot by one.
+  wire frm_ring_full = (out_count[frm_peer] >= 9'd256) && !s_frm_flush;
+  assign s_frm_ready = !dq_valid && ret_room && !frm_ring_full;
   wire frm_fire = s_frm_valid && s_frm_ready;
   wire frm_to_ring = frm_fire && !s_frm_flush && !down_flag_reg[frm_peer];
   wire frm_to_retire = frm_fire && !frm_to_ring;

@@ -718,7 +718,9 @@ module mr_responder #(
       ack_valid_reg <= 1'b0;
     end else begin
       if (desc_pop) desc_pop_cnt_reg <= desc_pop_cnt_reg + 1'b1;
-      cmp_valid_reg <= frame_complete;
+      // A duplicate was completed before, so it must not touch the window,
+      // where its PSN may already stand for a frame one wrap later
+      cmp_valid_reg <= frame_complete && !head_dup;
       ack_valid_reg <= frame_complete && !head_resp;
     end
   end

@@ -1053,8 +1053,8 @@ package mr_tb_pkg;
             "%s: %0d GET records unretired, credit %0d", tag, unretired_gets[node][dst], RESP_CREDIT
             ));
       outstanding[node][dst].push_back(s);
-      check(outstanding[node][dst].size() <= 255, {
-            tag, ": at most 255 frames from the oldest unretired"});
+      check(outstanding[node][dst].size() <= 256, {
+            tag, ": at most 256 frames from the oldest unretired"});
     endfunction
 
     // A RESP answers the REQ with its PSN, record for record

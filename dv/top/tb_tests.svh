@@ -650,6 +650,16 @@ task automatic test_reset_node();
     counter_expect[other][CNT_RX_PEER_DOWN] = -1;
     counter_expect[other][CNT_RX_STRAY_RESP] = -1;
     counter_expect[other][CNT_RX_BAD_ACK] = -1;
+    // Let the survivor finish sending before its counters are read
+    begin
+      int last_sent;
+      do begin
+        last_sent = net.tx_frames[other][FT_REQ] + net.tx_frames[other][FT_RESP] +
+            net.tx_frames[other][FT_ACK];
+        hosts[other].cycles(500);
+      end while (net.tx_frames[other][FT_REQ] + net.tx_frames[other][FT_RESP] +
+                 net.tx_frames[other][FT_ACK] != last_sent);
+    end
     check_counters($sformatf("reset_node %0d dropped", victim));
     void'(net.drop_held(other, victim));
 
@@ -1030,6 +1040,10 @@ task automatic test_rate();
   check_counters("rate");
 endtask
 
+`include "tb_rate_tests.svh"
+
+`include "tb_review_tests.svh"
+
 task automatic run_test(string name);
   case (name)
     "put_get": test_put_get();
@@ -1053,6 +1067,16 @@ task automatic run_test(string name);
     "ring_in_flight": test_ring_in_flight();
     "fence_landing_read": test_fence_landing_read();
     "rate": test_rate();
+    "rate_steady": test_rate_steady();
+    "latency": test_latency();
+    "fence_two_peers": test_fence_two_peers();
+    "psn_span": test_psn_span();
+    "fence_resp_buffer": test_fence_resp_buffer();
+    "old_session_tx": test_old_session_tx();
+    "dup_get_credit": test_dup_get_credit();
+    "late_dup_put": test_late_dup_put();
+    "dup_back_to_back": test_dup_back_to_back();
+    "late_dup_wrap": test_late_dup_wrap();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

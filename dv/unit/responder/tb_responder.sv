@@ -482,6 +482,14 @@ module tb_responder;
 
   always @(posedge clk) begin
     if (!rst) begin
+      // A duplicate completes in order but reports no completion to the window
+      while (exp_cmp.size() != 0 && exp_cmp[0].dup) begin
+        automatic Frame d = exp_cmp.pop_front();
+        if (d.gets == 0) exp_ack.push_back(d);
+        else exp_job.push_back(d);
+        completed++;
+        records_done += d.recs.size();
+      end
       if (cmp_valid) begin
         if (exp_cmp.size() == 0) begin
           check(1'b0, "completion with no frame outstanding");
