@@ -106,36 +106,43 @@ Second review
      - fence violation
      - Deadlines, retransmission and ACKs apply only to frames that have
        left TX. The protocol model retransmits only sent frames.
-     - Retransmission comes in a later release. Protocol model (a variant
-       that retransmits unsent frames fails the fence invariant).
+     - Retransmission comes in a later release. ``top_fence_two_peers_s1``
+       holds one peer's ACKs and checks that a fenced frame to another peer
+       waits. Protocol model (a variant that retransmits unsent frames fails
+       the fence invariant).
    * - 2
      - Counting unretired frames lets PSN 256 overwrite the descriptor of an
        unretired PSN 0.
      - hang
      - A peer is eligible only while its next PSN minus its base PSN is
-       below 255.
-     - ``unit_reliability_s1``, ``unit_packer_s1``
+       below 255, and reliability refuses a frame that would be the 257th
+       outstanding one. The eligibility flag is registered, so it can let
+       one frame past 255, which the specification allows.
+     - ``top_psn_span_s1``, ``unit_reliability_s1``
    * - 3
      - Fence-held frames fill the payload buffer and block a retransmission
        or a RESP.
      - deadlock
      - RESP frames are built in their own buffer. Next-epoch REQ frames may
        take at most half of the payload buffer.
-     - ``top_get_flood_s1``; the retransmission reserve comes with
-       retransmission.
+     - ``top_fence_resp_buffer_s1``, ``top_get_flood_s1``; the
+       retransmission reserve comes with retransmission.
    * - 4
      - A frame of an old session waits in TX while the peer is taken DOWN and
        UP again, then leaves with the new epoch.
      - lost PUT
      - On DOWN, unsent frames of the peer are discarded, and the peer is
        quiet only when TX holds no frame or payload read for it.
-     - ``top_down_reenable_busy``
+     - ``top_old_session_tx_s1``, ``top_reenable_during_write_s1``
    * - 5
      - Duplicate GETs take the descriptors that an original frame needs.
      - deadlock
      - Duplicates use a separate pool, and a duplicate that does not fit is
-       dropped and counted.
-     - ``unit_resp_build_s1``
+       dropped and counted. The test also found that the completion of a
+       duplicate was written into the receive window, where its PSN could
+       stand for a frame one wrap later. Duplicates no longer touch the
+       window.
+     - ``top_dup_get_credit_s1``, ``unit_resp_build_s1``
    * - 6
      - A late duplicate to a closed window fails the key check and takes the
        link down.
@@ -143,4 +150,19 @@ Second review
      - The PSN is classified first. Only a new, in-window frame can raise a
        NAK, and a completed duplicate is answered without a key check.
      - Key checks come in a later release. The rule is in the
-       specification.
+       specification. ``top_late_dup_put_s1`` and ``top_late_dup_wrap_s1``
+       check that a late duplicate of a completed PUT is answered again and
+       leaves a later frame of the same PSN slot intact.
+
+Protocol models
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Covered by
+   * - The same PSN arriving in two consecutive cycles is accepted twice
+       unless the receive window forwards its last decision.
+     - ``unit_rx_window_s1``, ``top_dup_back_to_back_s1``
