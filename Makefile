@@ -28,6 +28,8 @@ test:
 	@mkdir -p $(BUILD)/test
 	SIM_RUN='$(SIM_RUN)' SIM_RANDINIT='$(SIM_RANDINIT)' BUILD_DIR=$(BUILD)/test \
 	  JOBS=$(JOBS) bash dv/run_tests.sh dv/tests.list
+	@echo "test: decoding every captured TX frame"
+	find $(BUILD)/test -name '*.pcap' ! -name '*_bad_*' | sort | xargs sh dv/pcap_check.sh
 
 # Elaboration: no latch, loop, undriven or multiply driven net
 elab:
