@@ -147,7 +147,12 @@ the REQ frame stream.
 * Queues are linked lists of slots in a next-slot RAM with two copies: one
   for formation, one for walks by reliability. Both are written from an
   append FIFO, one append a cycle. Each slot's opcode, length, epoch and
-  atomic sequence are kept beside the next pointer.
+  atomic sequence are kept beside the next pointer. ``s_app_ready`` is held
+  low while 128 slots (``QUEUE_LIMIT``) wait unformed in all queues. With
+  unbounded queues, the 64-record frames of a 16-peer load mixed the
+  requests of two doorbells, both episodes completed together and the ring
+  ran dry while the host refilled it (74.5% of the wire rate against 92.0%
+  with the bound, ``top_rate_steady_s1``).
 * The scheduler finds eligible peers: queue non-empty, peer UP,
   ``rel_window_open`` set, and a full frame queued, the hold timer expired
   or ``fence_waiting`` high. DRR with quantum ``cfg_drr_quantum`` picks one.

@@ -482,7 +482,11 @@ Dispatch and packing
 ~~~~~~~~~~~~~~~~~~~~
 
 Each valid WQE is appended to a queue for its destination. Several requests
-for one destination are packed into one REQ frame, in ring order. A frame is
+for one destination are packed into one REQ frame, in ring order. At most 128
+requests wait in the queues of a port before they are formed into frames, and
+further WQEs wait in the ring until formation takes some. This keeps the
+requests of a later doorbell out of the frames of an earlier one, so that
+completions return in step with submission. A frame is
 formed for a destination when its queue holds 64 records or MTU bytes of
 padded data (or response data), when the oldest queued request has waited
 HOLD cycles, or when a fence is waiting. Destinations that are ready are

@@ -1,5 +1,6 @@
 // Per-peer slot queues of the packer
 module mr_tx_queues #(
+    parameter integer QUEUE_LIMIT = 128,
     parameter integer NUM_PEERS = 32,
     parameter integer PEER_W = 5,
     parameter integer SLOT_W = 10
@@ -65,6 +66,14 @@ module mr_tx_queues #(
   wire [   APP_W-1:0] app_data;
   wire [APP_ADDR_W:0] app_count;
 
+  // Bound the slots that wait unformed in all queues. Without a bound, a
+  // later doorbell's requests join the same frames as an earlier one's, so
+  // both complete together and the host cannot refill the ring in time.
+  reg [CNT_W-1:0] queued_reg;
+  wire app_fifo_ready;
+  wire admit = (queued_reg < QUEUE_LIMIT[CNT_W-1:0]);
+  assign s_app_ready = app_fifo_ready && admit;
+
   mr_fifo #(
       .WIDTH (APP_W),
       .DEPTH (1 << APP_ADDR_W),
@@ -72,14 +81,26 @@ module mr_tx_queues #(
   ) u_app_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_app_valid),
-      .s_ready(s_app_ready),
+      .s_valid(s_app_valid && admit),
+      .s_ready(app_fifo_ready),
       .s_data({s_app_slot, s_app_peer, s_app_opcode, s_app_length, s_app_epoch, s_app_aseq}),
       .m_valid(app_valid),
       .m_ready(1'b1),
       .m_data(app_data),
       .count(app_count)
   );
+
+  // Count slots from the append FIFO until formation takes them
+  wire app_push = s_app_valid && s_app_ready;
+  always @(posedge clk) begin
+    if (rst) begin
+      queued_reg <= {CNT_W{1'b0}};
+    end else if (app_push && !pop_take) begin
+      queued_reg <= queued_reg + 1'b1;
+    end else if (pop_take && !app_push) begin
+      queued_reg <= queued_reg - 1'b1;
+    end
+  end
 
   wire [SLOT_W-1:0] a_slot = app_data[APP_W-1-:SLOT_W];
   wire [PEER_W-1:0] a_peer = app_data[APP_W-SLOT_W-1-:PEER_W];

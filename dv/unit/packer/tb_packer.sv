@@ -823,7 +823,10 @@ module tb_packer;
       cfg_hold = 16'd64;
       cfg_drr_quantum = 16'd4096;
     end else begin
-      peers_used = '{0, 3, 7, 12, 20, 31};
+      // Two peers in small mode, so that one of them can gather 64 records
+      // within the 128 slots the queues admit
+      if (small_mode) peers_used = '{3, 20};
+      else peers_used = '{0, 3, 7, 12, 20, 31};
       if ($value$plusargs("mtu=%d", cfg_mtu)) $display("MTU %0d", cfg_mtu);
       else cfg_mtu = 13'((small_mode || $urandom_range(0, 1)) ? 4096 : 512);
       cfg_hold = small_mode ? 16'd4000 : 16'($urandom_range(0, 2) * 16);
