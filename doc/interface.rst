@@ -60,7 +60,9 @@ AXI requires) and completes normally. A frame that arrives on
 Reset returns every register to its reset value, every peer to DISABLED and
 all rings, counters and in-flight state to empty. Requests in flight are
 lost, and no CQE is written for them. Outstanding AXI4 transactions are
-abandoned, so the memory model must also be reset with the engine. A frame
+abandoned, so the memory model must also be reset with the engine. Because
+MAC_HI and MAC_LO reset to zero, arriving frames are dropped as RX_BAD_ETH
+until software writes the MAC address again. A frame
 that was being sent when reset was asserted ends without ``tlast``, and the
 MAC must discard it. Peers of a reset engine see their frames dropped (the
 engine's peers are DISABLED) until software brings both ends UP again with a
@@ -146,14 +148,14 @@ Offset   Name            Acc   Reset       Description
 0x0050   IRQ_ENABLE      RW    0           [0] drive ``irq`` from IRQ_STATUS[0]
 0x0060   SQ_BASE_LO      RW    0           submission ring base, 4 KB aligned
 0x0064   SQ_BASE_HI      RW    0
-0x0068   SQ_SIZE         RW    slots       [3:0] log2 of the ring size in blocks, 4 to
+0x0068   SQ_SIZE         RW    10          [3:0] log2 of the ring size in blocks, 4 to
                                            log2 of ring slots; a write resets the SQ
                                            pointers
 0x006C   SQ_TAIL         RW    0           [15:0] doorbell, blocks posted
 0x0070   SQ_HEAD         RO    0           [15:0] blocks whose WQEs are completed
 0x0080   CQ_BASE_LO      RW    0           completion ring base, 4 KB aligned
 0x0084   CQ_BASE_HI      RW    0
-0x0088   CQ_SIZE         RW    slots       [3:0] log2 of the ring size in CQEs, 4 to
+0x0088   CQ_SIZE         RW    10          [3:0] log2 of the ring size in CQEs, 4 to
                                            log2 of ring slots; a write resets the CQ
                                            pointers
 0x008C   CQ_HEAD         RW    0           [15:0] CQEs consumed by software
@@ -176,8 +178,8 @@ SQ_SIZE and CQ_SIZE must only be written while CTRL.ENABLE is 0 and
 STATUS.IDLE is 1. Writing SQ_SIZE sets SQ_TAIL and SQ_HEAD to 0, and writing
 CQ_SIZE sets CQ_HEAD and CQ_TAIL to 0.
 
-Counters are 32 bits and saturate at all ones. Writing any value to a counter
-clears it.
+Counters are 32 bits and saturate at all ones. They are read-only, and
+writing any value to a counter clears it (RC in the table).
 
 =====  ====================  ======================================================
 Index  Name                  Counts
@@ -269,7 +271,8 @@ completed, no RESP frame to it is queued or being built, and TX holds no frame
 or payload read for it. A pending request to leave DOWN is replaced by a later
 write, and software polls STATE to see it take effect.
 
-Effects of DOWN:
+Effects of DOWN (a WQE that the decoder sees while its peer goes DOWN may
+complete with DEST_NOT_UP or PEER_DOWN):
 
 * New WQEs to the peer fail in the decoder with DEST_NOT_UP.
 * WQEs queued for the peer and not yet in a frame complete with PEER_DOWN.
@@ -355,9 +358,10 @@ flag on a failing WQE still opens a new fence epoch.
     16 bytes for an atomic, is at most MTU
 ==  ==============================================================  ============
 
-NOPs are checked only against checks 1 to 4. When check 3 fails, the WQE is
-taken to occupy one block. When check 4 fails, it occupies BLOCKS blocks and
-check 5 onward are not applied. An inline PUT whose LENGTH exceeds 96 fails
+NOPs are checked only against checks 1 to 4. Whatever the checks find, a WQE
+occupies BLOCKS blocks when BLOCKS is 1 to 4 and one block otherwise, so a
+malformed header never moves the position of the next WQE by more than its
+own BLOCKS field says. When check 4 fails, check 5 onward are not applied. An inline PUT whose LENGTH exceeds 96 fails
 check 4 when BLOCKS is not 1 + ceil(LENGTH/32) and check 5 otherwise.
 
 Completion ring and CQE format
@@ -374,6 +378,7 @@ Bytes    Bits  Field      Description
                           otherwise 0
 8–9            SLOT       slot number of the WQE
 10       3:0   OPCODE     the WQE's OPCODE field
+10       7:4   —          0
 11       7:0   STATUS     completion status
 12       0     PHASE      1 on the first pass of the ring, then alternating
 12–15          —          0
@@ -512,7 +517,10 @@ A REQ frame with only PUT records retires when a frame from its destination
 carries an ACK PSN above its PSN or its SACK bit. A REQ frame with a GET or
 atomic record retires when its RESP frame has been received and every byte of
 the RESP data has been written to memory with its B response. The first copy
-of a RESP acts, and later copies are dropped and counted. An ACK PSN outside
+of a RESP acts, and later copies are dropped and counted. A later copy counts
+as RX_DUP_RESP while the frame's descriptor is still held and as
+RX_STRAY_RESP once the base PSN has passed it, so only their sum is fixed. An
+ACK PSN outside
 the range from the oldest unretired PSN to the next PSN, in modular
 arithmetic, is dropped and counted (RX_BAD_ACK), and so is its SACK bitmap.
 
@@ -551,6 +559,10 @@ were accepted. Completion marks the PSN completed and advances the window's
 ACK PSN over the completed run. A frame with only PUT records is then
 answered by an ACK, and ACKs for one source coalesce. A frame with GET or
 atomic records is answered by a RESP frame.
+
+This release validates and dispatches FADD and CAS but does not execute them
+at the responder, so a frame that holds one is never answered and its
+requests never complete. Software must not post atomics yet.
 
 The responder reserves response descriptors for each source equal to the
 response credit, and a requester never has more GET and atomic records
