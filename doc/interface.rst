@@ -81,7 +81,7 @@ Signal                       Dir   Width      Description
 ``rst``                      in    1          synchronous reset, active high
 ``s_axil_aw*``, ``w*``,      —     —          AXI4-Lite slave, 16-bit address,
 ``b*``, ``ar*``, ``r*``                       32-bit data
-``m_axi_aw*`` … ``m_axi_r*`` —     —          AXI4 master per port, 64-bit
+``m_axi_aw*`` to ``r*``      —     —          AXI4 master per port, 64-bit
                                               address, ``D``-bit data, 10-bit ID
 ``m_axis_tx_tdata``          out   P·D        TX frame data, byte 0 in bits 7:0
 ``m_axis_tx_tkeep``          out   P·D/8      byte enables, all ones but on the
