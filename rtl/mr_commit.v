@@ -204,7 +204,10 @@ module mr_commit #(
   wire [BEAT_ADDR_W:0] beat_count;
   reg s_valid_reg;
   reg cq_full_reg;
-  wire head_done = head_trk_done || done_reg[head_slot];
+  // Retire a head in the cycle its done mark arrives. An atomic waits a cycle,
+  // because its result may follow the done mark by one cycle.
+  wire done_at_head = done_take && (s_done_slot == head_slot) && !head_atomic;
+  wire head_done = head_trk_done || done_reg[head_slot] || done_at_head;
   wire beat_room = ({1'b0, beat_count} + {{BEAT_ADDR_W{1'b0}}, s_valid_reg}) < BEAT_LIMIT;
 
   assign retire = head_valid && head_done && !cq_full_reg && beat_room;
@@ -260,6 +263,8 @@ module mr_commit #(
   reg [MR_PTR_W-1:0] s_pos_reg;
   reg s_forward_reg;
   reg [63:0] s_forward_value_reg;
+  reg s_status_forward_reg;
+  reg [MR_STATUS_W-1:0] s_status_forward_value_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -269,22 +274,25 @@ module mr_commit #(
     end
   end
 
-  // Take a result written in the retire cycle directly, because the RAM returns the old word
+  // Take a result or status written in the retire cycle directly, because the RAM returns the old word
   always @(posedge clk) begin
     if (retire) begin
-      s_slot_reg          <= head_slot;
-      s_opcode_reg        <= head_opcode;
-      s_blocks_reg        <= head_blocks;
-      s_atomic_reg        <= head_atomic;
-      s_trk_done_reg      <= head_trk_done;
-      s_trk_status_reg    <= head_trk_status;
-      s_pos_reg           <= cq_alloc_reg;
-      s_forward_reg       <= result_valid && (result_index == atomic_index_reg);
-      s_forward_value_reg <= result_value;
+      s_slot_reg                 <= head_slot;
+      s_opcode_reg               <= head_opcode;
+      s_blocks_reg               <= head_blocks;
+      s_atomic_reg               <= head_atomic;
+      s_trk_done_reg             <= head_trk_done;
+      s_trk_status_reg           <= head_trk_status;
+      s_pos_reg                  <= cq_alloc_reg;
+      s_forward_reg              <= result_valid && (result_index == atomic_index_reg);
+      s_forward_value_reg        <= result_value;
+      s_status_forward_reg       <= done_at_head;
+      s_status_forward_value_reg <= s_done_status;
     end
   end
 
-  wire [MR_STATUS_W-1:0] s_status = s_trk_done_reg ? s_trk_status_reg : status_rd_data;
+  wire [MR_STATUS_W-1:0] s_status = s_trk_done_reg ? s_trk_status_reg :
+      s_status_forward_reg ? s_status_forward_value_reg : status_rd_data;
   wire [63:0] s_result_raw = s_forward_reg ? s_forward_value_reg : result_rd_data;
   wire [63:0] s_result = (s_atomic_reg && (s_status == MR_ST_OK)) ? s_result_raw : 64'd0;
   wire s_phase = !s_pos_reg[cfg_cq_size_log2];

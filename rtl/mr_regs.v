@@ -268,7 +268,11 @@ module mr_regs #(
   wire [31:0] irq_time_merged = merge({16'd0, irq_time_reg}, wr_data_reg, wr_strb_reg);
   wire [31:0] irq_enable_merged = merge({31'd0, irq_enable_reg}, wr_data_reg, wr_strb_reg);
   wire [31:0] sq_size_merged = merge({28'd0, sq_size_reg}, wr_data_reg, wr_strb_reg);
-  wire [31:0] sq_tail_merged = merge({16'd0, sq_tail_reg}, wr_data_reg, wr_strb_reg);
+  // Apply a doorbell in its W handshake, so the fetcher sees the tail at once.
+  // No other write is pending then, so the order against SQ_SIZE holds.
+  wire        tail_write = wr_accept && (s_axil_awaddr[15:2] == MR_REG_SQ_TAIL[15:2]);
+  wire [31:0] tail_write_merged = merge({16'd0, sq_tail_reg}, s_axil_wdata, s_axil_wstrb);
+  wire [15:0] tail_write_value = tail_write_merged[15:0];
   wire [31:0] cq_size_merged = merge({28'd0, cq_size_reg}, wr_data_reg, wr_strb_reg);
   wire [31:0] cq_head_merged = merge({16'd0, cq_head_reg}, wr_data_reg, wr_strb_reg);
   /* verilator lint_on UNUSEDSIGNAL */
@@ -337,8 +341,8 @@ module mr_regs #(
       if (wr_hit(MR_REG_SQ_SIZE[15:2])) begin
         sq_size_reg <= clamp_size(sq_size_merged[3:0]);
         sq_tail_reg <= 16'd0;
-      end else if (wr_hit(MR_REG_SQ_TAIL[15:2])) begin
-        sq_tail_reg <= sq_tail_merged[15:0];
+      end else if (tail_write) begin
+        sq_tail_reg <= tail_write_value;
       end
       if (wr_hit(MR_REG_CQ_SIZE[15:2])) begin
         cq_size_reg <= clamp_size(cq_size_merged[3:0]);
@@ -378,7 +382,7 @@ module mr_regs #(
   assign cfg_sq_size_log2 = sq_size_reg;
   assign cfg_cq_base = {cq_base_hi_reg, cq_base_lo_reg};
   assign cfg_cq_size_log2 = cq_size_reg;
-  assign sq_tail = sq_tail_reg;
+  assign sq_tail = tail_write ? tail_write_value : sq_tail_reg;
   assign cq_head = cq_head_reg;
   assign sq_ring_reset = sq_ring_reset_reg;
   assign cq_ring_reset = cq_ring_reset_reg;

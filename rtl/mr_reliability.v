@@ -141,7 +141,6 @@ module mr_reliability #(
   localparam [2:0] A_IDLE = 3'd0;
   localparam [2:0] A_CALC1 = 3'd1;
   localparam [2:0] A_CALC2 = 3'd2;
-  localparam [2:0] A_CALC3 = 3'd3;
   localparam [2:0] A_CUM = 3'd4;
   localparam [2:0] A_SACK = 3'd5;
 
@@ -195,6 +194,7 @@ module mr_reliability #(
 
   // Retire queue
   wire                ret_push;
+  wire                ret_direct;
   wire                ret_push_ready;
   wire [   RET_W-1:0] ret_push_data;
   wire                ret_valid;
@@ -209,7 +209,7 @@ module mr_reliability #(
   ) u_ret_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(ret_push),
+      .s_valid(ret_push && !ret_direct),
       .s_ready(ret_push_ready),
       .s_data(ret_push_data),
       .m_valid(ret_valid),
@@ -262,7 +262,7 @@ module mr_reliability #(
   // Refuse a 257th outstanding frame, which would reuse the descriptor of the
   // oldest. The packer's window check normally stops a peer one frame
   // earlier, but it reads a registered flag and can overshoot by one.
-  wire frm_ring_full = (out_count[frm_peer] >= 9'd256) && !s_frm_flush;
+  wire              frm_ring_full = (out_count[frm_peer] >= 9'd256) && !s_frm_flush;
   assign s_frm_ready = !dq_valid && ret_room && !frm_ring_full;
   wire frm_fire = s_frm_valid && s_frm_ready;
   wire frm_to_ring = frm_fire && !s_frm_flush && !down_flag_reg[frm_peer];
@@ -271,27 +271,27 @@ module mr_reliability #(
   assign s_frm_psn = next_psn[frm_peer];
 
   // ACK engine registers
-  reg [       2:0] ack_state;
-  reg [PEER_W-1:0] ack_peer;
-  reg [      23:0] ack_psn;
-  reg [      23:0] ack_psn_next;
-  reg [      63:0] ack_sack;
-  reg [      23:0] ack_dist;
-  reg [      23:0] ack_ptr_dist;
-  reg [      23:0] ack_ptr_psn;
-  reg [      23:0] ack_base_psn;
-  reg [ OUT_W-1:0] ack_out;
-  reg [ OUT_W-1:0] ack_start;
-  reg [ OUT_W-1:0] ack_span;
-  reg [      23:0] ack_scan_psn;
-  reg [ OUT_W-1:0] ack_scan_left;
-  reg              bad_ack_reg;
+  reg  [       2:0] ack_state;
+  reg  [PEER_W-1:0] ack_peer;
+  reg  [      23:0] ack_psn;
+  reg  [      23:0] ack_psn_next;
+  reg  [      63:0] ack_sack;
+  reg  [      23:0] ack_dist;
+  reg  [      23:0] ack_ptr_dist;
+  reg  [      23:0] ack_ptr_psn;
+  reg  [      23:0] ack_base_psn;
+  reg  [ OUT_W-1:0] ack_out;
+  reg  [      23:0] ack_scan_psn;
+  reg  [ OUT_W-1:0] ack_scan_left;
+  reg               bad_ack_reg;
+  wire              ack_valid_psn;
+  wire              ack_cum;
 
   // Down scan registers
-  reg [       1:0] dn_state;
-  reg [PEER_W-1:0] dn_peer;
-  reg [      23:0] dn_psn;
-  reg [ OUT_W-1:0] dn_left;
+  reg  [       1:0] dn_state;
+  reg  [PEER_W-1:0] dn_peer;
+  reg  [      23:0] dn_psn;
+  reg  [ OUT_W-1:0] dn_left;
 
   // Lowest set bit of a 64-bit mask
   function [5:0] first_set64;
@@ -509,7 +509,7 @@ module mr_reliability #(
         if (land_retire && (dq_peer == p[PEER_W-1:0])) begin
           answered_count[p] <= answered_count[p] - 1'b1;
         end
-        if ((ack_state == A_CALC3) && (ack_peer == p[PEER_W-1:0]) && (ack_dist[OUT_W-1:0] > ack_start)) begin
+        if ((ack_state == A_CALC2) && ack_valid_psn && (ack_peer == p[PEER_W-1:0]) && ack_cum) begin
           ack_ptr[p] <= ack_psn;
         end
       end
@@ -544,11 +544,21 @@ module mr_reliability #(
 
   // ACK engine
   assign s_ack_ready = (ack_state == A_IDLE);
+  wire ack_take = s_ack_valid && (ack_state == A_IDLE);
   wire ack_abort = peer_open_valid && (open_peer == ack_peer);
-  wire ack_valid_psn = (ack_dist[23:OUT_W] == {(24 - OUT_W) {1'b0}}) &&
+  assign ack_valid_psn = (ack_dist[23:OUT_W] == {(24 - OUT_W) {1'b0}}) &&
       (ack_dist[OUT_W-1:0] <= ack_out);
   wire ack_ptr_ok = (ack_ptr_dist[23:OUT_W] == {(24 - OUT_W) {1'b0}}) &&
       (ack_ptr_dist[OUT_W-1:0] <= ack_out);
+  wire [OUT_W-1:0] ack_start = ack_ptr_ok ? ack_ptr_dist[OUT_W-1:0] : {OUT_W{1'b0}};
+  wire [OUT_W-1:0] ack_span = ack_out - ack_dist[OUT_W-1:0];
+  assign ack_cum = (ack_dist[OUT_W-1:0] > ack_start);
+
+  // Read the peer state in the handshake cycle. An ACK that meets the opening
+  // of its peer reads it again a cycle later, after the clear.
+  wire ack_open_hit = peer_open_valid && (open_peer == s_ack_peer[PEER_W-1:0]);
+  wire [PEER_W-1:0] calc_peer = (ack_state == A_IDLE) ? s_ack_peer[PEER_W-1:0] : ack_peer;
+  wire [23:0] calc_psn = (ack_state == A_IDLE) ? s_ack_psn : ack_psn;
 
   // SACK bits beyond the next PSN are ignored
   reg [63:0] sack_window;
@@ -567,7 +577,7 @@ module mr_reliability #(
       bad_ack_reg <= 1'b0;
       case (ack_state)
         A_IDLE: begin
-          if (s_ack_valid) ack_state <= A_CALC1;
+          if (s_ack_valid) ack_state <= ack_open_hit ? A_CALC1 : A_CALC2;
         end
         A_CALC1: begin
           ack_state <= ack_abort ? A_IDLE : A_CALC2;
@@ -579,11 +589,8 @@ module mr_reliability #(
             bad_ack_reg <= 1'b1;
             ack_state   <= A_IDLE;
           end else begin
-            ack_state <= A_CALC3;
+            ack_state <= A_CUM;
           end
-        end
-        A_CALC3: begin
-          ack_state <= ack_abort ? A_IDLE : A_CUM;
         end
         A_CUM: begin
           if (ack_abort) ack_state <= A_IDLE;
@@ -600,28 +607,23 @@ module mr_reliability #(
   end
 
   always @(posedge clk) begin
+    if (ack_take) begin
+      ack_peer <= s_ack_peer[PEER_W-1:0];
+      ack_psn  <= s_ack_psn;
+      ack_sack <= s_ack_sack;
+    end
+    if (ack_take || (ack_state == A_CALC1)) begin
+      ack_dist <= calc_psn - base_psn[calc_peer];
+      ack_ptr_dist <= ack_ptr[calc_peer] - base_psn[calc_peer];
+      ack_ptr_psn <= ack_ptr[calc_peer];
+      ack_base_psn <= base_psn[calc_peer];
+      ack_out <= out_count[calc_peer];
+      ack_psn_next <= calc_psn + 24'd1;
+    end
     case (ack_state)
-      A_IDLE: begin
-        ack_peer <= s_ack_peer[PEER_W-1:0];
-        ack_psn  <= s_ack_psn;
-        ack_sack <= s_ack_sack;
-      end
-      A_CALC1: begin
-        ack_dist <= ack_psn - base_psn[ack_peer];
-        ack_ptr_dist <= ack_ptr[ack_peer] - base_psn[ack_peer];
-        ack_ptr_psn <= ack_ptr[ack_peer];
-        ack_base_psn <= base_psn[ack_peer];
-        ack_out <= out_count[ack_peer];
-        ack_psn_next <= ack_psn + 24'd1;
-      end
       A_CALC2: begin
-        ack_start <= ack_ptr_ok ? ack_ptr_dist[OUT_W-1:0] : {OUT_W{1'b0}};
         ack_scan_psn <= ack_ptr_ok ? ack_ptr_psn : ack_base_psn;
-        ack_span <= ack_out - ack_dist[OUT_W-1:0];
-      end
-      A_CALC3: begin
-        ack_scan_left <= (ack_dist[OUT_W-1:0] > ack_start) ?
-            ack_dist[OUT_W-1:0] - ack_start : {OUT_W{1'b0}};
+        ack_scan_left <= ack_cum ? ack_dist[OUT_W-1:0] - ack_start : {OUT_W{1'b0}};
         ack_sack <= ack_sack & sack_window;
       end
       A_CUM: begin
@@ -693,9 +695,12 @@ module mr_reliability #(
 
   wire walk_beat = (walk_state == K_BEATS) && s_walk_valid && m_done_ready;
   wire walk_end = walk_beat && s_walk_last;
-  wire walk_take = ret_valid && ((walk_state == K_IDLE) || walk_end);
-  wire empty_frame = (ret_data[R_COUNT+:MR_REC_CNT_W] == 7'd0);
-  assign ret_pop = walk_take;
+  // Start the walk of a retire that finds the queue empty and the walker idle
+  assign ret_direct = ret_push && !ret_valid && (walk_state == K_IDLE);
+  assign ret_pop = ret_valid && ((walk_state == K_IDLE) || walk_end);
+  wire walk_take = ret_pop || ret_direct;
+  wire [RET_W-1:0] walk_entry = ret_valid ? ret_data : ret_push_data;
+  wire empty_frame = (walk_entry[R_COUNT+:MR_REC_CNT_W] == 7'd0);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -709,12 +714,12 @@ module mr_reliability #(
 
   always @(posedge clk) begin
     if (walk_take) begin
-      walk_head  <= ret_data[R_HEAD+:SLOT_W];
-      walk_count <= ret_data[R_COUNT+:MR_REC_CNT_W];
-      walk_resp  <= ret_data[R_RESP+:MR_REC_CNT_W];
-      walk_epoch <= ret_data[R_EPOCH+:MR_FEPOCH_W];
-      walk_peer  <= ret_data[R_PEER+:8];
-      walk_down  <= ret_data[R_DOWN];
+      walk_head  <= walk_entry[R_HEAD+:SLOT_W];
+      walk_count <= walk_entry[R_COUNT+:MR_REC_CNT_W];
+      walk_resp  <= walk_entry[R_RESP+:MR_REC_CNT_W];
+      walk_epoch <= walk_entry[R_EPOCH+:MR_FEPOCH_W];
+      walk_peer  <= walk_entry[R_PEER+:8];
+      walk_down  <= walk_entry[R_DOWN];
     end
   end
 

@@ -81,6 +81,9 @@ module mr_tx_arb #(
   localparam [15:0] IP_EXTRA = IP_EXTRA_I[15:0];
   localparam [15:0] UDP_EXTRA = UDP_EXTRA_I[15:0];
 
+  // Fixed IPv4 words (version and IHL, flags, TTL and protocol) plus the header bytes
+  localparam [16:0] CSUM_FIXED = 17'h0C511 + {1'b0, IP_EXTRA};
+
   // Keep the low bits of the frame type
   localparam [1:0] TYPE_REQ = MR_FT_REQ[1:0];
   localparam [1:0] TYPE_RESP = MR_FT_RESP[1:0];
@@ -194,8 +197,18 @@ module mr_tx_arb #(
     end
   end
 
-  assign peer_addr_index = s1_peer_reg;
+  // Look the peer address up in the cycle of the accept, the ACK state a cycle later
+  assign peer_addr_index = accept ? sel_peer : s1_peer_reg;
   assign ack_rd_peer = s1_peer_reg;
+
+  // Start the checksum with the length and the source address
+  reg [16:0] s1_len_sum_reg;
+  reg [16:0] src_sum_reg;
+
+  always @(posedge clk) begin
+    if (accept) s1_len_sum_reg <= {{(17 - MR_FRAME_BYTES_W) {1'b0}}, sel_bytes} + CSUM_FIXED;
+    src_sum_reg <= {1'b0, cfg_ip[31:16]} + {1'b0, cfg_ip[15:0]};
+  end
 
   // Compute lengths and beat counts
   wire [MR_FRAME_BYTES_W:0] s1_bytes_ext = {1'b0, s1_bytes_reg};
@@ -211,6 +224,9 @@ module mr_tx_arb #(
   reg  [  MR_REC_CNT_W-1:0] s2_records_reg;
   reg  [              15:0] s2_ip_length_reg;
   reg  [              15:0] s2_udp_length_reg;
+  reg  [              47:0] s2_mac_reg;
+  reg  [              31:0] s2_ip_reg;
+  reg  [              18:0] s2_csum_total_reg;
   reg  [       BEATS_W-1:0] s2_beats_m1_reg;
   reg  [       BEATS_W-1:0] s2_body_beats_reg;
   reg  [     BEAT_LOG2-1:0] s2_last_bytes_m1_reg;
@@ -234,6 +250,10 @@ module mr_tx_arb #(
     s2_beats_m1_reg <= s1_last_byte[MR_FRAME_BYTES_W:BEAT_LOG2];
     s2_body_beats_reg <= s1_body_round[MR_FRAME_BYTES_W:BEAT_LOG2];
     s2_last_bytes_m1_reg <= s1_last_byte[BEAT_LOG2-1:0];
+    s2_mac_reg <= peer_addr_mac;
+    s2_ip_reg <= peer_addr_ip;
+    s2_csum_total_reg <= {2'b00, s1_len_sum_reg} + {2'b00, src_sum_reg} +
+        {3'b000, peer_addr_ip[31:16]} + {3'b000, peer_addr_ip[15:0]};
   end
 
   // Queue the fields and start the checksum
@@ -245,8 +265,8 @@ module mr_tx_arb #(
     s2_records_reg,
     s2_ip_length_reg,
     s2_udp_length_reg,
-    peer_addr_mac,
-    peer_addr_ip,
+    s2_mac_reg,
+    s2_ip_reg,
     ack_rd_psn,
     ack_rd_sack,
     s2_beats_m1_reg,
@@ -259,6 +279,11 @@ module mr_tx_arb #(
   wire [HDR_ADDR_W:0] fld_count;
   wire pop;
 
+  // Send from the field stage while the queues are empty. A frame whose last
+  // beat leaves that way is not queued.
+  wire head_direct = !fld_valid;
+  wire direct_done;
+
   mr_fifo #(
       .WIDTH (ENTRY_W),
       .DEPTH (HDR_DEPTH),
@@ -266,7 +291,7 @@ module mr_tx_arb #(
   ) u_fields (
       .clk(clk),
       .rst(rst),
-      .s_valid(s2_valid_reg),
+      .s_valid(s2_valid_reg && !direct_done),
       .s_ready(fld_s_ready),
       .s_data(fld_in),
       .m_valid(fld_valid),
@@ -275,23 +300,16 @@ module mr_tx_arb #(
       .count(fld_count)
   );
 
-  wire csum_valid;
-  wire [15:0] csum;
+  // Fold the carries and invert. The first fold leaves at most 6 below the
+  // carry, so the second fold is a select of the incremented sum.
+  wire [16:0] fold_sum = {1'b0, s2_csum_total_reg[15:0]} + {14'd0, s2_csum_total_reg[18:16]};
+  wire [15:0] fold_inc = s2_csum_total_reg[15:0] + {13'd0, s2_csum_total_reg[18:16]} + 16'd1;
+  wire [15:0] csum = ~(fold_sum[16] ? fold_inc : fold_sum[15:0]);
+  wire csum_valid = s2_valid_reg && !direct_done;
   wire csum_q_valid;
   wire csum_s_ready;
   wire [15:0] csum_q;
   wire [HDR_ADDR_W:0] csum_count;
-
-  mr_ip_csum u_ip_csum (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(s2_valid_reg),
-      .s_total_length(s2_ip_length_reg),
-      .s_src_ip(cfg_ip),
-      .s_dst_ip(peer_addr_ip),
-      .m_valid(csum_valid),
-      .m_csum(csum)
-  );
 
   mr_fifo #(
       .WIDTH (16),
@@ -321,6 +339,7 @@ module mr_tx_arb #(
   end
 
   // Unpack the head frame
+  wire [            15:0] head_csum = head_direct ? csum : csum_q;
   wire [             1:0] h_type;
   wire [             7:0] h_peer;
   wire [             7:0] h_epoch;
@@ -337,7 +356,8 @@ module mr_tx_arb #(
   wire [   BEAT_LOG2-1:0] h_last_bytes_m1;
 
   assign {h_type, h_peer, h_epoch, h_psn, h_records, h_ip_length, h_udp_length, h_mac, h_ip,
-          h_ack_psn, h_sack, h_beats_m1, h_body_beats, h_last_bytes_m1} = fld_out;
+          h_ack_psn, h_sack, h_beats_m1, h_body_beats, h_last_bytes_m1} =
+      head_direct ? fld_in : fld_out;
 
   // Assemble the header in wire order
   reg [8*MR_HDR_BYTES-1:0] hdr;
@@ -356,7 +376,7 @@ module mr_tx_arb #(
     hdr[(MR_FH_IP+6)*8+:8] = 8'h40;
     hdr[(MR_FH_IP+8)*8+:8] = MR_IP_TTL;
     hdr[(MR_FH_IP+9)*8+:8] = MR_IP_PROTO_UDP;
-    hdr[MR_FH_IP_CSUM*8+:16] = {csum_q[7:0], csum_q[15:8]};
+    hdr[MR_FH_IP_CSUM*8+:16] = {head_csum[7:0], head_csum[15:8]};
     for (b = 0; b < 4; b = b + 1) begin
       hdr[(MR_FH_IP_SRC+b)*8+:8] = cfg_ip[(3-b)*8+:8];
       hdr[(MR_FH_IP_DST+b)*8+:8] = h_ip[(3-b)*8+:8];
@@ -390,7 +410,7 @@ module mr_tx_arb #(
   reg [DATA_W-1:0] beat_data;
   reg [DATA_W/8-1:0] last_keep;
 
-  wire head_valid = fld_valid && csum_q_valid;
+  wire head_valid = head_direct ? s2_valid_reg : csum_q_valid;
   wire out_ready = !out_valid_reg || m_axis_tx_tready;
   wire first_beat = (beat_reg == {BEATS_W{1'b0}});
   wire last_beat = (beat_reg == h_beats_m1);
@@ -405,6 +425,7 @@ module mr_tx_arb #(
   wire take_body = load && need_body;
 
   assign pop = load && last_beat;
+  assign direct_done = head_direct && pop;
   assign s_resp_body_ready = out_ready && head_valid && need_body && from_resp;
   assign s_req_body_ready = out_ready && head_valid && need_body && from_req;
 

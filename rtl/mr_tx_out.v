@@ -256,6 +256,12 @@ module mr_tx_out #(
     rd_d_last <= body_end;
   end
 
+  // Pass a row straight from the bank while the body queue is empty
+  wire body_q_valid;
+  wire [DATA_W:0] body_q_data;
+  wire [DATA_W:0] rd_d_data = {rd_d_last, rd_d_bank ? bank_data1 : bank_data0};
+  wire body_direct = !body_q_valid;
+
   mr_fifo #(
       .WIDTH (DATA_W + 1),
       .DEPTH (1 << BODY_ADDR_W),
@@ -263,14 +269,17 @@ module mr_tx_out #(
   ) u_body_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(rd_d_valid),
+      .s_valid(rd_d_valid && !(body_direct && m_body_ready)),
       .s_ready(body_s_ready),
-      .s_data({rd_d_last, rd_d_bank ? bank_data1 : bank_data0}),
-      .m_valid(m_body_valid),
+      .s_data(rd_d_data),
+      .m_valid(body_q_valid),
       .m_ready(m_body_ready),
-      .m_data({m_body_last, m_body_data}),
+      .m_data(body_q_data),
       .count(body_count)
   );
+
+  assign m_body_valid = body_q_valid || rd_d_valid;
+  assign {m_body_last, m_body_data} = body_direct ? rd_d_data : body_q_data;
 
   // Status kept for the bound checks
   wire unused_ok = &{1'b0, i_rows_wide[8], body_s_ready};

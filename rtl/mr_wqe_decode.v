@@ -83,105 +83,68 @@ module mr_wqe_decode #(
   wire [12:0] mtu_floor = {cfg_mtu[12:4], 4'd0};
   wire over_mtu = is_atomic ? (ATOMIC_PADDED > mtu_floor) : (length > {3'd0, mtu_floor});
 
-  // Stage 1: individual checks
-  reg s1_valid_reg;
-  reg [SLOT_W-1:0] s1_slot_reg;
-  reg [3:0] s1_opcode_reg;
-  reg s1_fence_reg;
-  reg [2:0] s1_blocks_reg;
-  reg [7:0] s1_dest_reg;
-  reg [12:0] s1_length_reg;
-  reg s1_nop_reg;
-  reg [8:0] s1_fail_reg;
-
-  // Stage 2: status
-  reg s2_valid_reg;
-  reg [SLOT_W-1:0] s2_slot_reg;
-  reg [3:0] s2_opcode_reg;
-  reg s2_fence_reg;
-  reg [2:0] s2_blocks_reg;
-  reg [7:0] s2_dest_reg;
-  reg [12:0] s2_length_reg;
-  reg [7:0] s2_status_reg;
-  reg error_pulse_reg;
-
-  wire s2_load = s1_valid_reg && (!s2_valid_reg || m_dec_ready);
-  wire s1_ready = !s1_valid_reg || !s2_valid_reg || m_dec_ready;
-  wire s1_load = s_wqe_valid && s1_ready;
-
-  assign s_wqe_ready = s1_ready;
-
-  always @(posedge clk) begin
-    if (s1_load) begin
-      s1_slot_reg <= s_wqe_slot;
-      s1_opcode_reg <= opcode;
-      s1_fence_reg <= flags[MR_FLAG_FENCE];
-      s1_blocks_reg <= blocks_in_range ? blocks[2:0] : 3'd1;
-      s1_dest_reg <= dest;
-      s1_length_reg <= length[12:0];
-      s1_nop_reg <= is_nop;
-      s1_fail_reg <= {
-        over_mtu,
-        dest_down,
-        bad_dest,
-        bad_align,
-        bad_length,
-        bad_block_count,
-        !blocks_in_range,
-        bad_flags,
-        bad_opcode
-      };
-    end
-  end
-
   // Pick the first failing check, NOPs stop after check 4
   reg [7:0] status;
 
   always @(*) begin
-    if (s1_fail_reg[0]) status = MR_ST_BAD_OPCODE;
-    else if (s1_fail_reg[1]) status = MR_ST_BAD_FLAGS;
-    else if (s1_fail_reg[2] || s1_fail_reg[3]) status = MR_ST_BAD_BLOCKS;
-    else if (s1_nop_reg) status = MR_ST_OK;
-    else if (s1_fail_reg[4]) status = MR_ST_BAD_LENGTH;
-    else if (s1_fail_reg[5]) status = MR_ST_BAD_ALIGN;
-    else if (s1_fail_reg[6]) status = MR_ST_BAD_DEST;
-    else if (s1_fail_reg[7]) status = MR_ST_DEST_NOT_UP;
-    else if (s1_fail_reg[8]) status = MR_ST_OVER_MTU;
+    if (bad_opcode) status = MR_ST_BAD_OPCODE;
+    else if (bad_flags) status = MR_ST_BAD_FLAGS;
+    else if (!blocks_in_range || bad_block_count) status = MR_ST_BAD_BLOCKS;
+    else if (is_nop) status = MR_ST_OK;
+    else if (bad_length) status = MR_ST_BAD_LENGTH;
+    else if (bad_align) status = MR_ST_BAD_ALIGN;
+    else if (bad_dest) status = MR_ST_BAD_DEST;
+    else if (dest_down) status = MR_ST_DEST_NOT_UP;
+    else if (over_mtu) status = MR_ST_OVER_MTU;
     else status = MR_ST_OK;
   end
 
+  // Output stage
+  reg out_valid_reg;
+  reg [SLOT_W-1:0] out_slot_reg;
+  reg [3:0] out_opcode_reg;
+  reg out_fence_reg;
+  reg [2:0] out_blocks_reg;
+  reg [7:0] out_dest_reg;
+  reg [12:0] out_length_reg;
+  reg [7:0] out_status_reg;
+  reg error_pulse_reg;
+
+  wire in_ready = !out_valid_reg || m_dec_ready;
+  wire load = s_wqe_valid && in_ready;
+
+  assign s_wqe_ready = in_ready;
+
   always @(posedge clk) begin
-    if (s2_load) begin
-      s2_slot_reg   <= s1_slot_reg;
-      s2_opcode_reg <= s1_opcode_reg;
-      s2_fence_reg  <= s1_fence_reg;
-      s2_blocks_reg <= s1_blocks_reg;
-      s2_dest_reg   <= s1_dest_reg;
-      s2_length_reg <= s1_length_reg;
-      s2_status_reg <= status;
+    if (load) begin
+      out_slot_reg   <= s_wqe_slot;
+      out_opcode_reg <= opcode;
+      out_fence_reg  <= flags[MR_FLAG_FENCE];
+      out_blocks_reg <= blocks_in_range ? blocks[2:0] : 3'd1;
+      out_dest_reg   <= dest;
+      out_length_reg <= length[12:0];
+      out_status_reg <= status;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      s1_valid_reg <= 1'b0;
-      s2_valid_reg <= 1'b0;
+      out_valid_reg   <= 1'b0;
       error_pulse_reg <= 1'b0;
     end else begin
-      if (s1_ready) s1_valid_reg <= s_wqe_valid;
-      if (!s2_valid_reg || m_dec_ready) s2_valid_reg <= s1_valid_reg;
-      error_pulse_reg <= s2_load && (status != MR_ST_OK);
+      if (in_ready) out_valid_reg <= s_wqe_valid;
+      error_pulse_reg <= load && (status != MR_ST_OK);
     end
   end
 
-  assign m_dec_valid = s2_valid_reg;
-  assign m_dec_slot = s2_slot_reg;
-  assign m_dec_opcode = s2_opcode_reg;
-  assign m_dec_fence = s2_fence_reg;
-  assign m_dec_blocks = s2_blocks_reg;
-  assign m_dec_dest = s2_dest_reg;
-  assign m_dec_length = s2_length_reg;
-  assign m_dec_status = s2_status_reg;
+  assign m_dec_valid = out_valid_reg;
+  assign m_dec_slot = out_slot_reg;
+  assign m_dec_opcode = out_opcode_reg;
+  assign m_dec_fence = out_fence_reg;
+  assign m_dec_blocks = out_blocks_reg;
+  assign m_dec_dest = out_dest_reg;
+  assign m_dec_length = out_length_reg;
+  assign m_dec_status = out_status_reg;
   assign cnt_wqe_error = error_pulse_reg;
 
 endmodule

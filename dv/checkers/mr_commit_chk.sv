@@ -93,7 +93,9 @@ module mr_commit_chk #(
   else $error("commit: done for slot %0d that is unregistered or already done", s_done_slot);
 
   a_retire_done :
-  assert property (retire |-> registered[head_slot] && (done[head_slot] || head_trk_done))
+  assert property (retire |-> registered[head_slot] && (done[head_slot] || head_trk_done ||
+                                                      (s_done_valid && s_done_ready &&
+                                                       s_done_slot == head_slot)))
   else $error("commit: slot %0d retired before it was done", head_slot);
 
   // Queues and rings never overflow

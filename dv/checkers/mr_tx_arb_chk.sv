@@ -150,12 +150,16 @@ module mr_tx_arb_chk #(
   assert property (s2_valid_reg |-> fld_s_ready)
   else $error("tx: header field queue overflow");
 
+  a_direct_pair :
+  assert property (!fld_valid |-> !csum_q_valid)
+  else $error("tx: checksum queued without its header fields");
+
   a_csum_room :
   assert property (csum_valid |-> csum_s_ready)
   else $error("tx: checksum queue overflow");
 
   a_pop_head :
-  assert property (pop |-> fld_valid && csum_q_valid)
+  assert property (pop |-> (fld_valid && csum_q_valid) || s2_valid_reg)
   else $error("tx: frame popped without its header");
 
   a_counters :
