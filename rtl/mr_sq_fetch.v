@@ -414,6 +414,11 @@ module mr_sq_fetch #(
   wire              head_ready = lane_valid[next_lane_reg] && head_written;
   wire              out_load = head_ready && (!out_valid_reg || m_wqe_ready) && !sq_ring_reset;
 
+  // Offer the queue head directly while the register is empty. A head that
+  // is not taken at once moves into the register, so that a ring reset never
+  // withdraws an offered header.
+  wire              head_direct = head_ready && !out_valid_reg && !sq_ring_reset;
+
   generate
     for (g = 0; g < BPB; g = g + 1) begin : g_pop
       localparam [LANE_W-1:0] LANE = g;
@@ -433,16 +438,16 @@ module mr_sq_fetch #(
       out_valid_reg <= 1'b0;
       next_lane_reg <= {LANE_W{1'b0}};
     end else begin
-      if (out_load) out_valid_reg <= 1'b1;
+      if (out_load && !(head_direct && m_wqe_ready)) out_valid_reg <= 1'b1;
       else if (m_wqe_ready) out_valid_reg <= 1'b0;
       if (sq_ring_reset) next_lane_reg <= {LANE_W{1'b0}};
       else if (out_load) next_lane_reg <= head_end[LANE_W-1:0];
     end
   end
 
-  assign m_wqe_valid = out_valid_reg;
-  assign m_wqe_slot = out_slot_reg;
-  assign m_wqe_header = out_header_reg;
+  assign m_wqe_valid = out_valid_reg || head_direct;
+  assign m_wqe_slot = out_valid_reg ? out_slot_reg : head_data[MR_BLOCK_W+:SLOT_W];
+  assign m_wqe_header = out_valid_reg ? out_header_reg : head_data[0+:MR_BLOCK_W];
 
   assign fetch_idle = !(cfg_enable && (sq_tail != fetch_ptr_reg)) && (state_reg != ST_ISSUE) &&
       (reserved_reg == {RES_W{1'b0}}) && !(|lane_valid) && !out_valid_reg && !wr_valid_reg;

@@ -129,6 +129,9 @@ module mr_tx_build #(
   wire [11:0] q_len_m1 = q_length[11:0] - 12'd1;
   wire [12:0] q_len_up = q_length + 13'd15;
   wire [8:0] q_pad_units = q_len_up[12:4];
+  wire [REQ_W-1:0] q_req_word = {
+    q_marker, q_frame, q_laddr, q_length, q_unit + 1'b1, 4'd0 - q_length[3:0]
+  };
 
   // Assemble the record header, big-endian, byte 0 in bits 7:0
   wire [15:0] q_slot16 = q_slot_field ? {{(16 - SLOT_W) {1'b0}}, q_slot} : 16'd0;
@@ -175,7 +178,7 @@ module mr_tx_build #(
   reg [REC_BYTES-1:0] w_be_reg;
   reg [ROW_W-1:0] w_row_reg;
   reg [UPR_LG-1:0] w_col_reg;
-  reg w_read_reg;
+  reg w_owed_reg;
   reg [REQ_W-1:0] w_req_reg;
   reg [2:0] w_done_reg;
 
@@ -199,8 +202,16 @@ module mr_tx_build #(
   wire go2 = w_valid_reg && !w_marker_reg && row_need[2] && !w_done_reg[2] && w_done_reg[0] &&
              !bank_busy[bank0];
   wire [2:0] done_now = w_done_reg | {go2, go1, go0} | ~row_need;
-  wire w_req_need = w_marker_reg || w_read_reg;
-  wire w_complete = w_valid_reg && (w_marker_reg || (&done_now)) && (!w_req_need || m_req_ready);
+  wire w_written = w_valid_reg && (w_marker_reg || (&done_now));
+  wire w_complete = w_written && (!w_owed_reg || m_req_ready);
+
+  // Send the read request of the next record as it loads, while the writer
+  // owes none. Its header writes do not touch the payload bytes, and the
+  // marker still loads only after every header of the frame is written.
+  wire q_present = img_valid || pipe2_valid;
+  wire q_req_need = q_marker || (q_put && !q_inline);
+  wire w_free = !w_valid_reg || (w_written && !w_owed_reg);
+  wire q_req_valid = q_present && q_req_need && w_free;
 
   // Load the writer straight from the image return when nothing waits
   assign img_pop = img_valid && (!w_valid_reg || w_complete);
@@ -210,14 +221,18 @@ module mr_tx_build #(
     if (rst) begin
       w_valid_reg <= 1'b0;
       w_done_reg  <= 3'd0;
+      w_owed_reg  <= 1'b0;
     end else if (img_pop || img_direct) begin
       w_valid_reg <= 1'b1;
       w_done_reg  <= 3'd0;
+      w_owed_reg  <= q_req_need && !(q_req_valid && m_req_ready);
     end else if (w_complete) begin
       w_valid_reg <= 1'b0;
       w_done_reg  <= 3'd0;
+      w_owed_reg  <= 1'b0;
     end else begin
       w_done_reg <= w_done_reg | {go2, go1, go0};
+      if (m_req_ready) w_owed_reg <= 1'b0;
     end
     if (img_pop || img_direct) begin
       w_marker_reg <= q_marker;
@@ -225,8 +240,7 @@ module mr_tx_build #(
       w_be_reg <= q_be;
       w_row_reg <= q_unit[UNIT_W-1-:ROW_W];
       w_col_reg <= q_unit[UPR_LG-1:0];
-      w_read_reg <= q_put && !q_inline && !q_marker;
-      w_req_reg <= {q_marker, q_frame, q_laddr, q_length, q_unit + 1'b1, 4'd0 - q_length[3:0]};
+      w_req_reg <= q_req_word;
     end
   end
 
@@ -253,8 +267,9 @@ module mr_tx_build #(
   assign wr_be[0+:BEAT_BYTES] = bank0 ? e1 : be_a;
   assign wr_be[BEAT_BYTES+:BEAT_BYTES] = bank0 ? be_a : e1;
 
-  assign m_req_valid = w_valid_reg && w_req_need && (w_marker_reg || (&done_now));
-  assign m_req_data = w_req_reg;
+  // A request refused at the load is held by the writer until taken
+  assign m_req_valid = (w_valid_reg && w_owed_reg) || q_req_valid;
+  assign m_req_data = (w_valid_reg && w_owed_reg) ? w_req_reg : q_req_word;
 
   assign busy = s_rec_valid || pipe1_valid || pipe2_valid || img_valid || w_valid_reg;
 

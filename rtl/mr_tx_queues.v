@@ -69,9 +69,9 @@ module mr_tx_queues #(
   // Bound the slots that wait unformed in all queues. Without a bound, a
   // later doorbell's requests join the same frames as an earlier one's, so
   // both complete together and the host cannot refill the ring in time.
-  reg [CNT_W-1:0] queued_reg;
-  wire app_fifo_ready;
-  wire admit = (queued_reg < QUEUE_LIMIT[CNT_W-1:0]);
+  reg  [   CNT_W-1:0] queued_reg;
+  wire                app_fifo_ready;
+  wire                admit = (queued_reg < QUEUE_LIMIT[CNT_W-1:0]);
   assign s_app_ready = app_fifo_ready && admit;
 
   mr_fifo #(
@@ -270,11 +270,18 @@ module mr_tx_queues #(
     end
   end
 
+  // Flag a peer from the append FIFO output, so that a slot appended to an
+  // empty queue can be picked in the next cycle. Its hold time starts only
+  // with the count, so the stale timer is masked unless the hold is zero.
+  wire hold_zero = (cfg_hold == 16'd0);
+
   genvar g;
   generate
     for (g = 0; g < NUM_PEERS; g = g + 1) begin : g_flags
-      assign nonempty[g] = (count_reg[g] != {CNT_W{1'b0}});
-      assign expired[g]  = (timer_reg[g] == 16'd0);
+      wire queued = (count_reg[g] != {CNT_W{1'b0}});
+      wire app_here = app_valid && (a_peer == g);
+      assign nonempty[g] = queued || app_here;
+      assign expired[g]  = (timer_reg[g] == 16'd0) && (queued || !app_here || hold_zero);
     end
   endgenerate
 
