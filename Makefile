@@ -10,10 +10,16 @@ SMALL_TOP := mr_engine_small
 
 include tools/tools.mk
 include syn/synth.mk
+include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
-.PHONY: all lint test elab model mutants clean
+.PHONY: all check lint test elab model mutants clean
 
-all: lint test elab
+all: check
+
+# The test command: coverage is left out while the testbench does not yet run
+# under Verilator (see the README's known issues)
+check: lint test elab formal mutants
 
 # Lint: Verilator -Wall and slang on each shipped build
 lint:

@@ -172,7 +172,12 @@ def run_one(row, sim_run, sim_elab, tests):
         text = handle.readlines()
     number = int(row["line"]) - 1
     if number >= len(text) or text[number].strip() != row["old"]:
-        return "line is gone"
+        # Follow the line when edits above it moved it
+        matches = [i for i, line in enumerate(text) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line is gone"
+        number = matches[0]
+        row["line"] = str(number + 1)
     text[number] = text[number].replace(row["old"], row["new"])
     with open(target, "w") as handle:
         handle.writelines(text)

@@ -611,7 +611,7 @@ task automatic test_reset_node();
       post_all(n, list);
     end
     net.capture_mask[other] = 1 << FT_REQ;
-    wait (hosts[victim].cq_count >= 4 && net.captured.size() > 0);
+    while (!(hosts[victim].cq_count >= 4 && net.captured.size() > 0)) @(posedge clk);
     stale = net.captured.pop_front();
     $display("[%0t] reset_node: reset node %0d with %0d of %0d CQEs", $time, victim,
              hosts[victim].cq_count, hosts[victim].posted.size());
@@ -782,7 +782,7 @@ task automatic test_reenable_during_write();
   big = make_put(0, 1, 4096, 0, 0);
   list.push_back(big);
   post_all(0, list);
-  wait (memories[1].last_write.exists(target_base(0) >> 6));
+  while (!(memories[1].last_write.exists(target_base(0) >> 6))) @(posedge clk);
   $display("[%0t] reenable_during_write: write started, DOWN and UP at node 1", $time);
   hosts[1].write_peer(0, PEER_DOWN, 1);
   hosts[1].write_reg(REG_PEERS + 16 * 0, PEER_UP | (2 << 8));
@@ -837,7 +837,7 @@ task automatic test_down_during_landing();
   landing = make_get(0, 1, 4096, 0, 16384);
   list.push_back(landing);
   post_all(0, list);
-  wait (memories[0].last_write.exists(landing.laddr >> 6));
+  while (!(memories[0].last_write.exists(landing.laddr >> 6))) @(posedge clk);
   $display("[%0t] down_during_landing: landing started", $time);
   queued = make_get(0, 1, 2048, 8192, 24576);
   hosts[0].post(queued);

@@ -271,6 +271,7 @@ module tb_regs;
   // Peer pulse monitor
   int open_q[$];
   int down_q[$];
+  int none[$];
 
   always @(posedge clk) begin
     if (!rst) begin
@@ -597,56 +598,56 @@ module tb_regs;
     down_q.delete();
     axil_write(peer_addr(3, 0), (8'h21 << 8) | DOWN);
     axil_write(peer_addr(3, 0), (8'h21 << 8) | DISABLED);
-    expect_pulses("writes to a disabled peer", {}, {});
+    expect_pulses("writes to a disabled peer", none, none);
     check_peer(3, DISABLED, 0);
     axil_write(peer_addr(3, 0), (8'h21 << 8) | UP);
-    expect_pulses("disabled to up", '{3}, {});
+    expect_pulses("disabled to up", '{3}, none);
     check_peer(3, UP, 'h21);
     axil_write(peer_addr(3, 0), (8'h22 << 8) | UP);
-    expect_pulses("up to up", {}, {});
+    expect_pulses("up to up", none, none);
     check_peer(3, UP, 'h21);
     axil_write(peer_addr(3, 0), DISABLED);
-    expect_pulses("up to disabled goes down", {}, '{3});
+    expect_pulses("up to disabled goes down", none, '{3});
     check_peer(3, DOWN, 'h21);
     axil_write(peer_addr(3, 0), DOWN);
-    expect_pulses("down to down", {}, {});
+    expect_pulses("down to down", none, none);
 
     // Leaving DOWN waits for the peer to be quiet
     $display("peers: leaving DOWN waits for peer_busy");
     peer_busy[3] <= 1'b1;
     axil_write(peer_addr(3, 0), (8'h30 << 8) | UP);
     repeat (100) @(posedge clk);
-    expect_pulses("busy peer stays down", {}, {});
+    expect_pulses("busy peer stays down", none, none);
     check_peer(3, DOWN, 'h21);
     axil_write(peer_addr(3, 0), (8'h31 << 8) | UP);
     repeat (100) @(posedge clk);
     check_peer(3, DOWN, 'h21);
     peer_busy[3] <= 1'b0;
     repeat (2 * NUM_PEERS) @(posedge clk);
-    expect_pulses("quiet peer goes up", '{3}, {});
+    expect_pulses("quiet peer goes up", '{3}, none);
     check_peer(3, UP, 'h31);
 
     axil_write(peer_addr(3, 0), DOWN);
-    expect_pulses("up to down", {}, '{3});
+    expect_pulses("up to down", none, '{3});
     peer_busy[3] <= 1'b1;
     axil_write(peer_addr(3, 0), (8'h40 << 8) | UP);
     axil_write(peer_addr(3, 0), DISABLED);
     peer_busy[3] <= 1'b0;
     repeat (2 * NUM_PEERS) @(posedge clk);
-    expect_pulses("pending request replaced by disable", {}, {});
+    expect_pulses("pending request replaced by disable", none, none);
     check_peer(3, DISABLED, 'h31);
 
     // Hardware DOWN, also in the cycle of a register write
     $display("peers: hardware DOWN");
     axil_write(peer_addr(7, 0), (8'h07 << 8) | UP);
     axil_write(peer_addr(8, 0), (8'h08 << 8) | UP);
-    expect_pulses("two peers up", '{7, 8}, {});
+    expect_pulses("two peers up", '{7, 8}, none);
     @(posedge clk);
     hw_down_valid <= 1'b1;
     hw_down_index <= 8'd12;
     @(posedge clk);
     hw_down_valid <= 1'b0;
-    expect_pulses("hardware down of a disabled peer", {}, {});
+    expect_pulses("hardware down of a disabled peer", none, none);
     fork
       axil_write(peer_addr(8, 0), DOWN);
       begin
@@ -657,14 +658,14 @@ module tb_regs;
         hw_down_valid <= 1'b0;
       end
     join
-    expect_pulses("hardware and register down together", {}, '{7, 8});
+    expect_pulses("hardware and register down together", none, '{7, 8});
     check_peer(7, DOWN, 'h07);
     check_peer(8, DOWN, 'h08);
     hw_down_valid <= 1'b1;
     hw_down_index <= 8'd7;
     @(posedge clk);
     hw_down_valid <= 1'b0;
-    expect_pulses("hardware down of a down peer", {}, {});
+    expect_pulses("hardware down of a down peer", none, none);
 
     // Several peers leaving DOWN at once
     axil_write(peer_addr(7, 0), (8'h70 << 8) | UP);

@@ -1,0 +1,316 @@
+#!/usr/bin/env python3
+# Line and branch coverage of the small build
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+
+TARGET_LINES = 90.0
+TARGET_BRANCHES = 90.0
+
+# Exit codes: below target, and coverage not measured at all
+EXIT_SHORTFALL = 1
+EXIT_NOT_MEASURED = 2
+
+# Checkers left out of the coverage builds only. The simulator still runs them in make test.
+SKIPPED_CHECKERS = {
+    "mr_regs_chk.sv": "Verilator 5.052 stops with an internal error on $past of an "
+    "unpacked array port element (a_counter_step)",
+}
+
+# Tests left out of coverage. The rate test needs its own 17-engine model, whose compile alone
+# takes longer than the coverage budget in CI.
+SKIPPED_TESTS = {
+    "top_rate_small_s1": "17-engine model of its own, compile time over the CI budget",
+}
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--x-initial", "unique", "--timescale", "1ns/1ps",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style", "--build-jobs", "1",
+]
+
+root = os.environ["MR_ROOT"]
+here = os.path.join(root, "dv", "coverage")
+
+
+def expand(text):
+    return text.replace("${MR_ROOT}", root).replace("$(MR_ROOT)", root)
+
+
+def flatten(path, out):
+    for raw in open(path):
+        line = expand(raw.split("//")[0].strip())
+        if not line:
+            continue
+        if line.startswith("-f "):
+            flatten(line[3:].strip(), out)
+        elif line not in out:
+            out.append(line)
+    return out
+
+
+def read_list(path):
+    tests = []
+    for raw in open(path):
+        fields = raw.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        name, flist, top, seed, flags = fields[:5]
+        if not name.startswith(("unit_", "top_")):
+            continue
+        if name in SKIPPED_TESTS:
+            print("coverage: %s skipped: %s" % (name, SKIPPED_TESTS[name]))
+            continue
+        extra = fields[5:]
+        params = [a for a in extra if a.startswith("-G")]
+        plusargs = [a for a in extra if not a.startswith("-G")]
+        tests.append(dict(name=name, flist=expand(flist), top=top, seed=seed,
+                          randinit="randinit=" in flags, params=params,
+                          plusargs=plusargs))
+    return tests
+
+
+def model_name(test):
+    suffix = "".join("_" + re.sub(r"\W", "", p[2:]) for p in test["params"])
+    return test["top"] + suffix
+
+
+# Build one test top with coverage
+def build(key, test, build_dir):
+    model_dir = os.path.join(build_dir, "models", key)
+    os.makedirs(model_dir, exist_ok=True)
+    files = flatten(test["flist"], [])
+    skipped = [f for f in files if os.path.basename(f) in SKIPPED_CHECKERS]
+    files = [f for f in files if f not in skipped]
+    modules = [os.path.basename(f)[:-2] for f in files if f.endswith(".v")]
+    for module in modules:
+        cover = os.path.join(here, module + "_cov.sv")
+        if os.path.exists(cover):
+            files.append(cover)
+    with open(os.path.join(model_dir, "files.f"), "w") as handle:
+        handle.write("\n".join(files) + "\n")
+    command = (["verilator"] + VERILATOR_FLAGS +
+               ["-f", os.path.join(model_dir, "files.f"), "--top-module", test["top"],
+                "--Mdir", os.path.join(model_dir, "obj"), "-o", "sim"] + test["params"])
+    start = time.time()
+    with open(os.path.join(model_dir, "build.log"), "w") as log:
+        rc = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT)
+    binary = os.path.join(model_dir, "obj", "sim")
+    ok = rc == 0 and os.path.exists(binary)
+    note = "".join(" (without %s)" % os.path.basename(f) for f in skipped)
+    print("coverage: build %s %s in %.0f s%s" % (key, "done" if ok else "FAILED", time.time() - start,
+                                                  note), flush=True)
+    return ok
+
+
+# Run one test and keep its coverage data
+def run(test, key, build_dir, timeout):
+    binary = os.path.join(build_dir, "models", key, "obj", "sim")
+    data = os.path.join(build_dir, "data", test["name"] + ".dat")
+    log_path = os.path.join(build_dir, "logs", test["name"] + ".log")
+    capture = os.path.join(build_dir, "capture", test["name"])
+    os.makedirs(capture, exist_ok=True)
+    if os.path.exists(data):
+        os.remove(data)
+    command = [binary, "+verilator+seed+" + test["seed"], "+verilator+coverage+file+" + data,
+               "+CAPTURE_DIR=" + capture] + test["plusargs"]
+    command.append("+verilator+rand+reset+" + ("2" if test["randinit"] else "0"))
+    start = time.time()
+    with open(log_path, "w") as log:
+        try:
+            rc = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout,
+                                 cwd=capture)
+        except subprocess.TimeoutExpired:
+            rc = "timeout"
+    passed = rc == 0 and "TEST PASSED" in open(log_path, errors="replace").read()
+    verdict = "pass" if passed else "FAIL"
+    print("coverage: test %s %s (exit %s) in %.0f s" % (test["name"], verdict, rc,
+                                                       time.time() - start), flush=True)
+    return passed and os.path.exists(data)
+
+
+def read_exclusions(path):
+    exclusions = []
+    for number, raw in enumerate(open(path), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split(None, 2)
+        if len(fields) < 3 or not fields[2].strip():
+            print("coverage: %s line %d has no reason" % (path, number))
+            sys.exit(EXIT_NOT_MEASURED)
+        first, _, last = fields[1].partition("-")
+        exclusions.append((fields[0], int(first), int(last or first), fields[2]))
+    return exclusions
+
+
+def read_info(path, sources):
+    lines = {}
+    branches = {}
+    current = None
+    for raw in open(path):
+        raw = raw.strip()
+        if raw.startswith("SF:"):
+            name = os.path.basename(raw[3:])
+            current = name if name in sources else None
+            if current:
+                lines.setdefault(current, {})
+                branches.setdefault(current, {})
+        elif current and raw.startswith("DA:"):
+            number, count = raw[3:].split(",")[:2]
+            lines[current][int(number)] = lines[current].get(int(number), 0) + int(count)
+        elif current and raw.startswith("BRDA:"):
+            number, block, arm, count = raw[5:].split(",")
+            key = (int(number), block, arm)
+            hits = 0 if count == "-" else int(count)
+            branches[current][key] = branches[current].get(key, 0) + hits
+    return lines, branches
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+# Read cover points from the merged data
+def cover_points(path):
+    points = {}
+    for raw in open(path):
+        if not raw.startswith("C ") or "v_user" not in raw:
+            continue
+        text, count = raw[2:].rsplit(" ", 1)
+        fields = dict(re.findall(r"\x01(\w+)\x02([^\x01']*)", text))
+        label = fields.get("o", "") or fields.get("page", "")
+        if not label.startswith("c_"):
+            continue
+        points[label] = points.get(label, 0) + int(count)
+    return points
+
+
+def main():
+    list_path, build_dir = sys.argv[1], os.path.abspath(sys.argv[2])
+    jobs = int(os.environ.get("COV_JOBS", "2"))
+    timeout = int(os.environ.get("COV_TIMEOUT", "1200"))
+    for sub in ("models", "data", "logs", "capture"):
+        os.makedirs(os.path.join(build_dir, sub), exist_ok=True)
+    start = time.time()
+
+    # Build every distinct test top, the largest first
+    tests = read_list(list_path)
+    models = {}
+    for test in tests:
+        models.setdefault(model_name(test), test)
+    order = sorted(models, key=lambda k: not k.startswith("tb_top"))
+    print("coverage: %d tests on %d models, %d jobs" % (len(tests), len(models), jobs), flush=True)
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        built = dict(zip(order, pool.map(lambda k: build(k, models[k], build_dir), order)))
+
+    # Run the tests of every model that built
+    runnable = [t for t in tests if built[model_name(t)]]
+    runnable.sort(key=lambda t: not t["name"].startswith("top_"))
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        results = list(pool.map(lambda t: run(t, model_name(t), build_dir, timeout), runnable))
+    data = [os.path.join(build_dir, "data", t["name"] + ".dat")
+            for t, ok in zip(runnable, results) if ok]
+    failed = [k for k, ok in built.items() if not ok]
+    failed += [t["name"] for t, ok in zip(runnable, results) if not ok]
+    if not data:
+        print("coverage: no coverage data")
+        return EXIT_NOT_MEASURED
+
+    # Merge the data of the passing tests
+    merged = os.path.join(build_dir, "merged.dat")
+    info = os.path.join(build_dir, "merged.info")
+    if subprocess.call(["verilator_coverage", "--write", merged, "--write-info", info] + data,
+                       stdout=subprocess.DEVNULL):
+        print("coverage: merge failed")
+        return EXIT_NOT_MEASURED
+    subprocess.call(["verilator_coverage", "--annotate", os.path.join(build_dir, "annotated"),
+                     merged], stdout=subprocess.DEVNULL)
+
+    # Restrict to the RTL of the small build and apply exclusions
+    sources = {os.path.basename(f) for f in flatten(os.path.join(root, "rtl", "mr_small.f"), [])
+               if f.endswith(".v")}
+    lines, branches = read_info(info, sources)
+    exclusions = read_exclusions(os.path.join(here, "exclusions.txt"))
+    used = set()
+    for name, first, last, _ in exclusions:
+        for number in range(first, last + 1):
+            if number in lines.get(name, {}):
+                del lines[name][number]
+                used.add((name, first))
+            for key in [k for k in branches.get(name, {}) if k[0] == number]:
+                del branches[name][key]
+                used.add((name, first))
+    for name, first, last, _ in exclusions:
+        if (name, first) not in used:
+            print("coverage: exclusion %s %d-%d matches no coverage point" % (name, first, last))
+
+    # Report per file and overall
+    report = []
+    uncovered = []
+    totals = [0, 0, 0, 0]
+    missing = sorted(sources - set(lines))
+    for name in sorted(lines):
+        line_hit = sum(1 for c in lines[name].values() if c)
+        branch_hit = sum(1 for c in branches[name].values() if c)
+        counts = [line_hit, len(lines[name]), branch_hit, len(branches[name])]
+        totals = [a + b for a, b in zip(totals, counts)]
+        report.append("%-22s %6d/%-6d %6.1f%% %6d/%-6d %6.1f%%" % (
+            name, counts[0], counts[1], percent(counts[0], counts[1]), counts[2], counts[3],
+            percent(counts[2], counts[3])))
+        for number in sorted(n for n, c in lines[name].items() if not c):
+            uncovered.append("%s:%d line" % (name, number))
+        for key in sorted(k for k, c in branches[name].items() if not c):
+            uncovered.append("%s:%d branch %s" % (name, key[0], key[2]))
+    line_pct = percent(totals[0], totals[1])
+    branch_pct = percent(totals[2], totals[3])
+    report.append("%-22s %6d/%-6d %6.1f%% %6d/%-6d %6.1f%%" % (
+        "total", totals[0], totals[1], line_pct, totals[2], totals[3], branch_pct))
+    header = "%-22s %13s %7s %13s %7s" % ("file", "lines", "", "branches", "")
+    with open(os.path.join(build_dir, "report.txt"), "w") as handle:
+        handle.write("\n".join([header] + report) + "\n")
+    with open(os.path.join(build_dir, "uncovered.txt"), "w") as handle:
+        handle.write("\n".join(uncovered) + "\n")
+    print(header)
+    print("\n".join(report))
+    print("coverage: %d exclusions, uncovered points in %s" % (
+        len(exclusions), os.path.join(build_dir, "uncovered.txt")))
+
+    # Cover points of the test plan
+    points = cover_points(merged)
+    expected = sorted(set(re.findall(r"^\s*(c_\w+)\s*:", "".join(
+        open(os.path.join(here, f)).read() for f in os.listdir(here) if f.endswith("_cov.sv")),
+        re.M)))
+    for label in expected:
+        count = points.get(label, 0)
+        print("cover: %-26s %s (%d)" % (label, "hit" if count else "MISSED", count))
+    missed = [label for label in expected if not points.get(label)]
+
+    print("coverage: %d of %d tests measured in %.0f s" % (len(data), len(tests), time.time() - start))
+    status = 0
+    if missing:
+        print("coverage: no data for %s" % " ".join(missing))
+        status = EXIT_NOT_MEASURED
+    if failed:
+        print("coverage: not measured: %s" % " ".join(failed))
+        status = EXIT_NOT_MEASURED
+    short = []
+    if line_pct < TARGET_LINES:
+        short.append("lines %.1f%% of %.0f%%" % (line_pct, TARGET_LINES))
+    if branch_pct < TARGET_BRANCHES:
+        short.append("branches %.1f%% of %.0f%%" % (branch_pct, TARGET_BRANCHES))
+    if missed:
+        short.append("%d cover points missed" % len(missed))
+    if short:
+        print("coverage: below target: %s" % ", ".join(short))
+        status = status or EXIT_SHORTFALL
+    else:
+        print("coverage: target met")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
