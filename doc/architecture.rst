@@ -321,6 +321,41 @@ SQ_HEAD by each WQE's block count and CQ_TAIL by one per CQE after the CQE's
 B response, pulses ``atomic_commit`` for atomics and ``irq_event`` per the
 moderation rule. A full completion ring stalls it.
 
+Pipelines and latency
+---------------------
+
+A lone PUT with HOLD at zero crosses the engine in the steps below. The
+cycles are the ones ``top_latency_s1`` observes at the ports, counted from
+the W handshake of the doorbell write, with a memory latency of 115 cycles.
+
+=====  ================================================================
+Cycle  Step
+=====  ================================================================
+0      the register file takes SQ_TAIL, and the fetcher sees it at once
+4      the fetcher issues the ring read
+120    the last ring beat returns and is written to the WQE image
+132    the payload read is issued
+248    the last payload beat returns
+254    the first TX beat (the header) is sent
+=====  ================================================================
+
+Between cycles 120 and 132, the header passes the fetcher's queue (bypassed
+while empty), the one-stage decoder and the issue window, the queue marks the
+peer non-empty from its append FIFO, the scheduler picks the peer, formation
+pops the slot, the WQE image is read in two cycles and the payload read is
+issued from the image data. Between cycles 248 and 254 the data is realigned
+into the payload buffer, the frame is offered, and the TX arbiter builds the
+header with its checksum.
+
+On the way back, the last beat of the ACK commits the frame in the RX parser,
+whose ACK fields reach reliability in the handshake cycle. The ACK engine
+checks the range and finds the frame, the retire walk reads its slot, and
+commit retires the head slot in the cycle its done mark arrives. The CQE's W
+handshake follows 16 cycles after the ACK's last beat.
+
+Every stage holds at most one 32-bit add or compare. Wider arithmetic (the
+64-bit address compares and the IPv4 checksum) spans several stages.
+
 RAMs
 ----
 
