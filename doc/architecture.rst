@@ -353,8 +353,10 @@ checks the range and finds the frame, the retire walk reads its slot, and
 commit retires the head slot in the cycle its done mark arrives. The CQE's W
 handshake follows 16 cycles after the ACK's last beat.
 
-Every stage holds at most one 32-bit add or compare. Wider arithmetic (the
-64-bit address compares and the IPv4 checksum) spans several stages.
+The units are written to hold at most one 32-bit add or compare in a stage,
+and wider arithmetic (the 64-bit address compares and the IPv4 checksum)
+spans several stages. ``make synth`` meets the 1,739 ps clock by its layout
+estimate. Place and route has not been run.
 
 RAMs
 ----
