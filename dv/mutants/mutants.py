@@ -10,7 +10,7 @@ import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.csv")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "result"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "result", "context"]
 
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
@@ -94,7 +94,7 @@ def mutate(line):
     return None, None, None
 
 
-def draw(spec_path, count, seed):
+def draw(spec_path, count, seed, only_kind=None):
     """Draw lines with shuf, half control and half data, and write the table."""
     units = {}
     tests = {}
@@ -119,9 +119,12 @@ def draw(spec_path, count, seed):
                            check=True, capture_output=True, text=True).stdout.split()
     rows = []
     existing = read_table()
-    next_id = len(existing) + 1
+    next_id = max([int(r["id"][1:]) for r in existing] + [0]) + 1
     taken = {(r["file"], r["line"]) for r in existing}
     want = {"control": count // 2, "data": count - count // 2}
+    if only_kind:
+        want = {"control": 0, "data": 0}
+        want[only_kind] = count
     per_unit = {}
     limit = max(2, (count + len(units) - 1) // len(units) + 1)
     for index in order:
@@ -133,9 +136,12 @@ def draw(spec_path, count, seed):
         new, old_op, new_op = mutate(line)
         if new is None:
             continue
+        with open(os.path.join(ROOT, rel)) as handle:
+            above = handle.readlines()[number - 2].strip() if number > 1 else ""
         rows.append({"id": "M%02d" % next_id, "unit": unit, "kind": kind,
                      "file": rel, "line": str(number), "old": line.strip(),
-                     "new": new.strip(), "test": tests[unit], "result": ""})
+                     "new": new.strip(), "test": tests[unit], "result": "",
+                     "context": above})
         next_id += 1
         want[kind] -= 1
         per_unit[unit] = per_unit.get(unit, 0) + 1
@@ -150,7 +156,12 @@ def read_table():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE) as handle:
-        return list(csv.DictReader(handle))
+        rows = list(csv.DictReader(handle))
+    for row in rows:
+        row.setdefault("context", "")
+        if row["context"] is None:
+            row["context"] = ""
+    return rows
 
 
 def write_table(rows):
@@ -172,8 +183,11 @@ def run_one(row, sim_run, sim_elab, tests):
         text = handle.readlines()
     number = int(row["line"]) - 1
     if number >= len(text) or text[number].strip() != row["old"]:
-        # Follow the line when edits above it moved it
+        # Follow the line when edits above it moved it, telling equal lines
+        # apart by the line above them
         matches = [i for i, line in enumerate(text) if line.strip() == row["old"]]
+        if len(matches) > 1 and row.get("context"):
+            matches = [i for i in matches if i > 0 and text[i - 1].strip() == row["context"]]
         if len(matches) != 1:
             return "line is gone"
         number = matches[0]
@@ -250,7 +264,8 @@ def run(selected_units, sim_run, sim_elab, tests_list):
 
 if __name__ == "__main__":
     if sys.argv[1] == "draw":
-        draw(sys.argv[2], int(sys.argv[3]), int(sys.argv[4]))
+        draw(sys.argv[2], int(sys.argv[3]), int(sys.argv[4]),
+             sys.argv[5] if len(sys.argv) > 5 else None)
     elif sys.argv[1] == "run":
         units = sys.argv[5].split(",") if len(sys.argv) > 5 and sys.argv[5] else []
         sys.exit(0 if run(units, sys.argv[2], sys.argv[3], sys.argv[4]) else 1)
