@@ -1,0 +1,6 @@
++incdir+${MR_ROOT}/rtl
+${MR_ROOT}/rtl/mr_fifo.v
+${MR_ROOT}/rtl/mr_ram_1r1w.v
+${MR_ROOT}/rtl/mr_commit.v
+${MR_ROOT}/dv/formal/sva/mr_commit_sva.sv
+${MR_ROOT}/dv/formal/sva/tb_commit_sva.sv
