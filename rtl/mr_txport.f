@@ -1,4 +1,3 @@
 ${MR_ROOT}/rtl/mr_rr_pick.v
-${MR_ROOT}/rtl/mr_ip_csum.v
 ${MR_ROOT}/rtl/mr_tx_arb.v
 ${MR_ROOT}/rtl/mr_axi_port.v

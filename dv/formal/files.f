@@ -6,7 +6,6 @@ ${MR_ROOT}/rtl/mr_commit.v
 ${MR_ROOT}/rtl/mr_rr_pick.v
 ${MR_ROOT}/rtl/mr_axi_port.v
 ${MR_ROOT}/rtl/mr_reliability.v
-${MR_ROOT}/rtl/mr_ip_csum.v
 ${MR_ROOT}/rtl/mr_tx_arb.v
 ${MR_ROOT}/dv/formal/mr_fifo_fv.sv
 ${MR_ROOT}/dv/formal/mr_issue_window_fv.sv
