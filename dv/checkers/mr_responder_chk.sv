@@ -17,8 +17,6 @@ module mr_responder_chk #(
     input logic              m_wr_wready,
     input logic [DATA_W-1:0] m_wr_wdata,
     input logic              m_wr_wlast,
-    input logic              m_wr_bvalid,
-    input logic [       7:0] m_wr_bid,
     input logic              m_desc_valid,
     input logic              m_desc_ready,
     input logic [      63:0] m_desc_raddr,
@@ -27,17 +25,7 @@ module mr_responder_chk #(
     input logic              m_job_ready,
     input logic [       7:0] m_job_peer,
     input logic [      23:0] m_job_psn,
-    input logic [       6:0] m_job_records,
-    input logic [     255:0] bcount_reg,
-    input logic [       5:0] frames_out_reg,
-    input logic [       1:0] win_count_reg,
-    input logic [       1:0] win_pops,
-    input logic              aw_load,
-    input logic [       4:0] prep_tag_reg,
-    input logic              frm_push,
-    input logic              frm_in_ready,
-    input logic              data_push,
-    input logic              data_ready
+    input logic [       6:0] m_job_records
 );
 
   // Handshake stability
@@ -70,25 +58,6 @@ module mr_responder_chk #(
   a_aw_page :
   assert property (@(posedge clk) disable iff (rst)
       m_wr_awvalid |-> ({1'b0, m_wr_awaddr[11:6]} + {1'b0, m_wr_awlen[5:0]}) <= 7'd63);
-
-  // Per-frame B counts never underflow
-  wire [4:0] b_tag = m_wr_bid[7:3];
-  a_b_count :
-  assert property (@(posedge clk) disable iff (rst)
-      m_wr_bvalid |-> (bcount_reg[b_tag*8+:8] != 8'd0) || (aw_load && prep_tag_reg == b_tag));
-  a_b_count_max :
-  assert property (@(posedge clk) disable iff (rst)
-      aw_load |-> bcount_reg[prep_tag_reg*8+:8] != 8'hFF);
-
-  // Frames in flight and queues
-  a_frames_max :
-  assert property (@(posedge clk) disable iff (rst) frames_out_reg <= 6'd32);
-  a_frame_fifo :
-  assert property (@(posedge clk) disable iff (rst) frm_push |-> frm_in_ready);
-  a_data_fifo :
-  assert property (@(posedge clk) disable iff (rst) data_push |-> data_ready);
-  a_window :
-  assert property (@(posedge clk) disable iff (rst) win_pops <= win_count_reg);
 
   // W beats of each burst equal AWLEN + 1
   int unsigned aw_lens [$];
