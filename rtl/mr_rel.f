@@ -1,2 +1,4 @@
 ${MR_ROOT}/rtl/mr_reliability.v
+${MR_ROOT}/rtl/mr_land_parse.v
+${MR_ROOT}/rtl/mr_land_write.v
 ${MR_ROOT}/rtl/mr_resp_land.v

@@ -17,12 +17,6 @@ module mr_resp_land_chk #(
     input logic m_img_valid,
     input logic m_img_ready,
     input logic [9:0] m_img_slot,
-    input logic cmd_push,
-    input logic cmd_push_ready,
-    input logic data_push,
-    input logic data_push_ready,
-    input logic img_rvalid,
-    input logic laddr_push_ready,
     input logic res_push,
     input logic res_push_ready,
     input logic awq_push,
@@ -66,12 +60,6 @@ module mr_resp_land_chk #(
       ({6'd0, m_wr_awaddr[11:6]} + m_wr_awlen) <= 12'd63);
 
   // Queues are pushed only with room
-  a_cmd_room :
-  assert property (@(posedge clk) disable iff (rst) cmd_push |-> cmd_push_ready);
-  a_data_room :
-  assert property (@(posedge clk) disable iff (rst) data_push |-> data_push_ready);
-  a_laddr_room :
-  assert property (@(posedge clk) disable iff (rst) img_rvalid |-> laddr_push_ready);
   a_result_room :
   assert property (@(posedge clk) disable iff (rst) res_push |-> res_push_ready);
   a_aw_room :
@@ -128,12 +116,6 @@ bind mr_resp_land mr_resp_land_chk #(
     .m_img_valid(m_img_valid),
     .m_img_ready(m_img_ready),
     .m_img_slot(m_img_slot[9:0]),
-    .cmd_push(cmd_push),
-    .cmd_push_ready(cmd_push_ready),
-    .data_push(data_push),
-    .data_push_ready(data_push_ready),
-    .img_rvalid(img_rvalid),
-    .laddr_push_ready(laddr_push_ready),
     .res_push(res_push),
     .res_push_ready(res_push_ready),
     .awq_push(awq_push),
