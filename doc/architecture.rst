@@ -269,6 +269,19 @@ receive window, then either ``ack_req_*`` (PUT-only frame) or a job on
 ``m_job_*`` naming the frame's source, PSN and response record count. A
 duplicate frame writes nothing and completes at once in order.
 
+The responder is made of four modules:
+
+=====================  =====================================================
+Module                 Contents
+=====================  =====================================================
+``mr_req_walk``        body window of three beats and the record walker
+``mr_put_write``       PUT write bursts with the 4 KB split, data
+                       realignment and the B count of each frame
+``mr_get_desc``        response descriptor queue, with the counts that show
+                       when every descriptor of a frame has left
+``mr_req_complete``    frame queue, in-order completion and the job queue
+=====================  =====================================================
+
 RESP builder (``mr_resp_build``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -288,6 +301,12 @@ slot (image port 1) for LADDR, and writes the GET data there with
 realignment (write client 1). When every write of the frame has its B
 response it pulses ``land_done_*``. Atomic results go to commit on
 ``result_*`` (later release).
+
+The record parser (``mr_land_parse``) reads the headers, issues the image
+reads and fills the command, data and LADDR queues. The writer
+(``mr_land_write``) prepares each record from these queues and streams its
+data to memory. ``mr_resp_land`` itself keeps the frame queue, the AW queue,
+the B count of each frame, the atomic results and in-order retirement.
 
 TX arbiter (``mr_tx_arb``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
