@@ -1,2 +1,5 @@
+${MR_ROOT}/rtl/mr_rel_ring.v
+${MR_ROOT}/rtl/mr_rel_ack.v
+${MR_ROOT}/rtl/mr_rel_retire.v
 ${MR_ROOT}/rtl/mr_reliability.v
 ${MR_ROOT}/rtl/mr_resp_land.v

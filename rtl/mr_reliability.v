@@ -92,731 +92,159 @@ module mr_reliability #(
     output wire                 cnt_retransmit,
     output wire                 cnt_timeout
 );
-  `include "mr_defs.vh"
 
   localparam integer PEER_W = (NUM_PEERS > 1) ? $clog2(NUM_PEERS) : 1;
-  localparam integer RING_W = 8;
-  localparam integer DESC_ADDR_W = PEER_W + RING_W;
-  localparam integer DESC_DEPTH = NUM_PEERS * MR_DESC_RING;
   localparam integer OUT_W = 9;
 
-  // Descriptor states
-  localparam [1:0] ST_FREE = 2'd0;
-  localparam [1:0] ST_OPEN = 2'd1;
-  localparam [1:0] ST_ANSWERED = 2'd2;
-  localparam [1:0] ST_RETIRED = 2'd3;
+  // Descriptor ring
+  wire [PEER_W-1:0] ack_look_peer;
+  wire [      23:0] ack_look_base_psn;
+  wire [ OUT_W-1:0] ack_look_out;
+  wire              ack_rd_req;
+  wire              ack_rd_grant;
+  wire [PEER_W-1:0] ack_rd_peer;
+  wire [      23:0] ack_rd_psn;
+  wire              ret_push_valid;
+  wire [SLOT_W-1:0] ret_push_head;
+  wire [       6:0] ret_push_count;
+  wire [       6:0] ret_push_resp;
+  wire [       1:0] ret_push_epoch;
+  wire [       7:0] ret_push_peer;
+  wire              ret_push_down;
+  wire              ret_room;
+  wire              ring_idle;
 
-  // Descriptor word fields
-  localparam integer D_STATE = 0;
-  localparam integer D_HEAD = 2;
-  localparam integer D_COUNT = D_HEAD + SLOT_W;
-  localparam integer D_RESP = D_COUNT + MR_REC_CNT_W;
-  localparam integer D_HAS_RESP = D_RESP + MR_REC_CNT_W;
-  localparam integer D_EPOCH = D_HAS_RESP + 1;
-  localparam integer D_RETRY = D_EPOCH + MR_FEPOCH_W;
-  localparam integer DESC_W = D_RETRY + 4;
-
-  // Descriptor operations of the read pipeline
-  localparam [2:0] OP_RCHK = 3'd0;
-  localparam [2:0] OP_LAND = 3'd1;
-  localparam [2:0] OP_ACK = 3'd2;
-  localparam [2:0] OP_DOWN = 3'd3;
-  localparam [2:0] OP_ADV = 3'd4;
-
-  // Retire queue entry
-  localparam integer R_HEAD = 0;
-  localparam integer R_COUNT = R_HEAD + SLOT_W;
-  localparam integer R_RESP = R_COUNT + MR_REC_CNT_W;
-  localparam integer R_EPOCH = R_RESP + MR_REC_CNT_W;
-  localparam integer R_PEER = R_EPOCH + MR_FEPOCH_W;
-  localparam integer R_DOWN = R_PEER + 8;
-  localparam integer RET_W = R_DOWN + 1;
-  localparam integer RET_ADDR_W = 4;
-  localparam integer RET_DEPTH = 1 << RET_ADDR_W;
-  localparam integer RET_ROOM_MAX = RET_DEPTH - 3;
-  localparam integer LAND_ADDR_W = 4;
-  localparam integer LAND_DEPTH = 1 << LAND_ADDR_W;
-
-  // ACK engine states
-  localparam [2:0] A_IDLE = 3'd0;
-  localparam [2:0] A_CALC1 = 3'd1;
-  localparam [2:0] A_CALC2 = 3'd2;
-  localparam [2:0] A_CUM = 3'd4;
-  localparam [2:0] A_SACK = 3'd5;
-
-  // Down scan states
-  localparam [1:0] DN_IDLE = 2'd0;
-  localparam [1:0] DN_CALC = 2'd1;
-  localparam [1:0] DN_SCAN = 2'd2;
-
-  // Walk states
-  localparam [1:0] K_IDLE = 2'd0;
-  localparam [1:0] K_REQ = 2'd1;
-  localparam [1:0] K_BEATS = 2'd2;
-
-  integer                   p;
-
-  // Per-peer state
-  reg     [           23:0] next_psn                                [0:NUM_PEERS-1];
-  reg     [           23:0] base_psn                                [0:NUM_PEERS-1];
-  reg     [           23:0] ack_ptr                                 [0:NUM_PEERS-1];
-  reg     [      OUT_W-1:0] out_count                               [0:NUM_PEERS-1];
-  reg     [      OUT_W-1:0] answered_count                          [0:NUM_PEERS-1];
-  reg     [  NUM_PEERS-1:0] down_flag_reg;
-  reg     [  NUM_PEERS-1:0] scan_req_reg;
-  reg     [  NUM_PEERS-1:0] adv_pending_reg;
-
-  wire    [     PEER_W-1:0] open_peer = peer_open_index[PEER_W-1:0];
-  wire    [     PEER_W-1:0] down_peer = peer_down_index[PEER_W-1:0];
-  wire    [     PEER_W-1:0] frm_peer = s_frm_peer[PEER_W-1:0];
-
-  // Descriptor RAM
-  wire                      desc_wr_en;
-  wire    [DESC_ADDR_W-1:0] desc_wr_addr;
-  wire    [     DESC_W-1:0] desc_wr_data;
-  wire                      desc_rd_en;
-  wire    [DESC_ADDR_W-1:0] desc_rd_addr;
-  wire    [     DESC_W-1:0] desc_rd_data;
-
-  mr_ram_1r1w #(
-      .WIDTH (DESC_W),
-      .DEPTH (DESC_DEPTH),
-      .ADDR_W(DESC_ADDR_W)
-  ) u_desc_ram (
-      .clk(clk),
-      .wr_en(desc_wr_en),
-      .wr_addr(desc_wr_addr),
-      .wr_data(desc_wr_data),
-      .rd_en(desc_rd_en),
-      .rd_addr(desc_rd_addr),
-      .rd_data(desc_rd_data)
-  );
-
-  // Retire queue
-  wire                ret_push;
-  wire                ret_direct;
-  wire                ret_push_ready;
-  wire [   RET_W-1:0] ret_push_data;
-  wire                ret_valid;
-  wire                ret_pop;
-  wire [   RET_W-1:0] ret_data;
-  wire [RET_ADDR_W:0] ret_count;
-
-  mr_fifo #(
-      .WIDTH (RET_W),
-      .DEPTH (RET_DEPTH),
-      .ADDR_W(RET_ADDR_W)
-  ) u_ret_fifo (
+  mr_rel_ring #(
+      .NUM_PEERS(NUM_PEERS),
+      .PEER_W(PEER_W),
+      .SLOT_W(SLOT_W),
+      .OUT_W(OUT_W),
+      .OPEN_PSN(OPEN_PSN)
+  ) u_ring (
       .clk(clk),
       .rst(rst),
-      .s_valid(ret_push && !ret_direct),
-      .s_ready(ret_push_ready),
-      .s_data(ret_push_data),
-      .m_valid(ret_valid),
-      .m_ready(ret_pop),
-      .m_data(ret_data),
-      .count(ret_count)
+      .peer_open_valid(peer_open_valid),
+      .peer_open_index(peer_open_index[PEER_W-1:0]),
+      .peer_down_valid(peer_down_valid),
+      .peer_down_index(peer_down_index[PEER_W-1:0]),
+      .s_frm_valid(s_frm_valid),
+      .s_frm_ready(s_frm_ready),
+      .s_frm_peer(s_frm_peer),
+      .s_frm_head_slot(s_frm_head_slot),
+      .s_frm_count(s_frm_count),
+      .s_frm_resp_records(s_frm_resp_records),
+      .s_frm_epoch(s_frm_epoch),
+      .s_frm_flush(s_frm_flush),
+      .s_frm_psn(s_frm_psn),
+      .rel_window_open(rel_window_open),
+      .s_rchk_valid(s_rchk_valid),
+      .s_rchk_ready(s_rchk_ready),
+      .s_rchk_peer(s_rchk_peer[PEER_W-1:0]),
+      .s_rchk_psn(s_rchk_psn),
+      .rchk_rvalid(rchk_rvalid),
+      .rchk_ok(rchk_ok),
+      .land_done_valid(land_done_valid),
+      .land_done_peer(land_done_peer[PEER_W-1:0]),
+      .land_done_psn(land_done_psn),
+      .ack_look_peer(ack_look_peer),
+      .ack_look_base_psn(ack_look_base_psn),
+      .ack_look_out(ack_look_out),
+      .ack_rd_req(ack_rd_req),
+      .ack_rd_grant(ack_rd_grant),
+      .ack_rd_peer(ack_rd_peer),
+      .ack_rd_psn(ack_rd_psn),
+      .ret_push_valid(ret_push_valid),
+      .ret_push_head(ret_push_head),
+      .ret_push_count(ret_push_count),
+      .ret_push_resp(ret_push_resp),
+      .ret_push_epoch(ret_push_epoch),
+      .ret_push_peer(ret_push_peer),
+      .ret_push_down(ret_push_down),
+      .ret_room(ret_room),
+      .peer_answered_busy(peer_answered_busy),
+      .ring_idle(ring_idle),
+      .cnt_dup_resp(cnt_dup_resp),
+      .cnt_stray_resp(cnt_stray_resp)
   );
 
-  // Landed frames wait here because land_done has no ready
-  wire                 land_valid;
-  wire                 land_pop;
-  wire [PEER_W+24-1:0] land_data;
-  wire                 land_push_ready;
-  wire [LAND_ADDR_W:0] land_count;
+  // ACK and SACK processing
+  wire ack_idle;
 
-  mr_fifo #(
-      .WIDTH (PEER_W + 24),
-      .DEPTH (LAND_DEPTH),
-      .ADDR_W(LAND_ADDR_W)
-  ) u_land_fifo (
+  mr_rel_ack #(
+      .NUM_PEERS(NUM_PEERS),
+      .PEER_W(PEER_W),
+      .OUT_W(OUT_W),
+      .OPEN_PSN(OPEN_PSN)
+  ) u_ack (
       .clk(clk),
       .rst(rst),
-      .s_valid(land_done_valid),
-      .s_ready(land_push_ready),
-      .s_data({land_done_peer[PEER_W-1:0], land_done_psn}),
-      .m_valid(land_valid),
-      .m_ready(land_pop),
-      .m_data(land_data),
-      .count(land_count)
+      .peer_open_valid(peer_open_valid),
+      .peer_open_index(peer_open_index[PEER_W-1:0]),
+      .s_ack_valid(s_ack_valid),
+      .s_ack_ready(s_ack_ready),
+      .s_ack_peer(s_ack_peer[PEER_W-1:0]),
+      .s_ack_psn(s_ack_psn),
+      .s_ack_sack(s_ack_sack),
+      .look_peer(ack_look_peer),
+      .look_base_psn(ack_look_base_psn),
+      .look_out(ack_look_out),
+      .rd_req(ack_rd_req),
+      .rd_grant(ack_rd_grant),
+      .rd_peer(ack_rd_peer),
+      .rd_psn(ack_rd_psn),
+      .ack_idle(ack_idle),
+      .cnt_bad_ack(cnt_bad_ack)
   );
-
-  // Read pipeline registers
-  reg               rq_valid;
-  reg  [       2:0] rq_op;
-  reg  [PEER_W-1:0] rq_peer;
-  reg  [      23:0] rq_psn;
-  reg               dq_valid;
-  reg  [       2:0] dq_op;
-  reg  [PEER_W-1:0] dq_peer;
-  reg  [      23:0] dq_psn;
-  reg  [      23:0] dq_dist;
-  reg  [ OUT_W-1:0] dq_out;
-  reg               dq_kill;
-  reg               bypass_hit;
-  reg  [DESC_W-1:0] bypass_data;
-
-  // Frame acceptance
-  // Hold frames while a decision owns the write port or the retire queue is short.
-  wire              ret_room = (ret_count <= RET_ROOM_MAX[RET_ADDR_W:0]);
-  // Refuse a 257th outstanding frame, which would reuse the descriptor of the
-  // oldest. The packer's window check normally stops a peer one frame
-  // earlier, but it reads a registered flag and can overshoot by one.
-  wire              frm_ring_full = (out_count[frm_peer] >= 9'd256) && !s_frm_flush;
-  assign s_frm_ready = !dq_valid && ret_room && !frm_ring_full;
-  wire frm_fire = s_frm_valid && s_frm_ready;
-  wire frm_to_ring = frm_fire && !s_frm_flush && !down_flag_reg[frm_peer];
-  wire frm_to_retire = frm_fire && !frm_to_ring;
-  wire frm_wait = s_frm_valid && !s_frm_ready;
-  assign s_frm_psn = next_psn[frm_peer];
-
-  // ACK engine registers
-  reg  [       2:0] ack_state;
-  reg  [PEER_W-1:0] ack_peer;
-  reg  [      23:0] ack_psn;
-  reg  [      23:0] ack_psn_next;
-  reg  [      63:0] ack_sack;
-  reg  [      23:0] ack_dist;
-  reg  [      23:0] ack_ptr_dist;
-  reg  [      23:0] ack_ptr_psn;
-  reg  [      23:0] ack_base_psn;
-  reg  [ OUT_W-1:0] ack_out;
-  reg  [      23:0] ack_scan_psn;
-  reg  [ OUT_W-1:0] ack_scan_left;
-  reg               bad_ack_reg;
-  wire              ack_valid_psn;
-  wire              ack_cum;
-
-  // Down scan registers
-  reg  [       1:0] dn_state;
-  reg  [PEER_W-1:0] dn_peer;
-  reg  [      23:0] dn_psn;
-  reg  [ OUT_W-1:0] dn_left;
-
-  // Lowest set bit of a 64-bit mask
-  function [5:0] first_set64;
-    input [63:0] mask;
-    integer i;
-    begin
-      first_set64 = 6'd0;
-      for (i = 63; i >= 0; i = i - 1) begin
-        if (mask[i]) first_set64 = i[5:0];
-      end
-    end
-  endfunction
-
-  // Lowest set bit of a peer mask
-  function [PEER_W-1:0] first_peer;
-    input [NUM_PEERS-1:0] mask;
-    integer i;
-    begin
-      first_peer = {PEER_W{1'b0}};
-      for (i = NUM_PEERS - 1; i >= 0; i = i - 1) begin
-        if (mask[i]) first_peer = i[PEER_W-1:0];
-      end
-    end
-  endfunction
-
-  // Read requests of the engines
-  wire [5:0] sack_index = first_set64(ack_sack);
-  wire ack_rd_req = ((ack_state == A_CUM) && (ack_scan_left != {OUT_W{1'b0}})) ||
-      ((ack_state == A_SACK) && (ack_sack != 64'd0));
-  wire [23:0] ack_rd_psn = (ack_state == A_CUM) ? ack_scan_psn : ack_psn_next + {18'd0, sack_index};
-  wire dn_rd_req = (dn_state == DN_SCAN) && (dn_left != {OUT_W{1'b0}});
-
-  reg [NUM_PEERS-1:0] adv_candidates;
-  always @(*) begin
-    for (p = 0; p < NUM_PEERS; p = p + 1) begin
-      adv_candidates[p] = adv_pending_reg[p] && (out_count[p] != {OUT_W{1'b0}});
-    end
-  end
-  wire [PEER_W-1:0] adv_peer = first_peer(adv_candidates);
-  wire adv_busy = (rq_valid && (rq_op == OP_ADV)) || (dq_valid && (dq_op == OP_ADV));
-  wire adv_rd_req = (adv_candidates != {NUM_PEERS{1'b0}}) && !adv_busy;
-
-  // Read arbiter
-  // Stop issuing while a frame waits, so the decision stage frees the write port.
-  assign s_rchk_ready = !frm_wait;
-  wire rchk_fire = s_rchk_valid && s_rchk_ready;
-  wire grant_land = !frm_wait && !rchk_fire && land_valid && ret_room;
-  wire grant_ack = !frm_wait && !rchk_fire && !land_valid && ret_room && ack_rd_req;
-  wire grant_dn = !frm_wait && !rchk_fire && !land_valid && !ack_rd_req && ret_room && dn_rd_req;
-  wire grant_adv = !frm_wait && !rchk_fire && !land_valid && !ack_rd_req && !dn_rd_req &&
-      adv_rd_req;
-  assign land_pop = grant_land;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      rq_valid <= 1'b0;
-    end else begin
-      rq_valid <= rchk_fire || grant_land || grant_ack || grant_dn || grant_adv;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rchk_fire) begin
-      rq_op   <= OP_RCHK;
-      rq_peer <= s_rchk_peer[PEER_W-1:0];
-      rq_psn  <= s_rchk_psn;
-    end else if (grant_land) begin
-      rq_op   <= OP_LAND;
-      rq_peer <= land_data[24+:PEER_W];
-      rq_psn  <= land_data[23:0];
-    end else if (grant_ack) begin
-      rq_op   <= OP_ACK;
-      rq_peer <= ack_peer;
-      rq_psn  <= ack_rd_psn;
-    end else if (grant_dn) begin
-      rq_op   <= OP_DOWN;
-      rq_peer <= dn_peer;
-      rq_psn  <= dn_psn;
-    end else begin
-      rq_op   <= OP_ADV;
-      rq_peer <= adv_peer;
-      rq_psn  <= base_psn[adv_peer];
-    end
-  end
-
-  // Read stage
-  assign desc_rd_en   = rq_valid;
-  assign desc_rd_addr = {rq_peer, rq_psn[RING_W-1:0]};
-
-  always @(posedge clk) begin
-    if (rst) begin
-      dq_valid <= 1'b0;
-    end else begin
-      dq_valid <= rq_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    dq_op <= rq_op;
-    dq_peer <= rq_peer;
-    dq_psn <= rq_psn;
-    dq_dist <= rq_psn - base_psn[rq_peer];
-    dq_out <= out_count[rq_peer];
-    dq_kill <= peer_open_valid && (open_peer == rq_peer);
-    bypass_hit <= desc_wr_en && (desc_wr_addr == desc_rd_addr);
-    bypass_data <= desc_wr_data;
-  end
-
-  // Decision stage
-  wire [DESC_W-1:0] dq_desc = bypass_hit ? bypass_data : desc_rd_data;
-  wire [1:0] dq_state = dq_desc[D_STATE+:2];
-  wire dq_has_resp = dq_desc[D_HAS_RESP];
-  wire dq_in_window = (dq_dist[23:OUT_W] == {(24 - OUT_W) {1'b0}}) && (dq_dist[OUT_W-1:0] < dq_out);
-  wire dq_dead = dq_kill || (peer_open_valid && (open_peer == dq_peer));
-  wire dq_at_base = (dq_psn == base_psn[dq_peer]);
-  wire dq_live = dq_valid && dq_in_window && !dq_dead;
-
-  wire rchk_answer = dq_live && (dq_op == OP_RCHK) && (dq_state == ST_OPEN) && dq_has_resp;
-  wire rchk_dup = dq_live && (dq_op == OP_RCHK) &&
-      ((dq_state == ST_ANSWERED) || (dq_state == ST_RETIRED));
-  wire land_retire = dq_live && (dq_op == OP_LAND) && (dq_state == ST_ANSWERED);
-  wire ack_retire = dq_live && (dq_op == OP_ACK) && (dq_state == ST_OPEN) && !dq_has_resp;
-  wire down_retire = dq_live && (dq_op == OP_DOWN) && (dq_state == ST_OPEN);
-  wire dq_retire = land_retire || ack_retire || down_retire;
-  wire adv_free = dq_live && (dq_op == OP_ADV) && dq_at_base && (dq_state == ST_RETIRED);
-  wire adv_stop = dq_valid && (dq_op == OP_ADV) && dq_at_base && !adv_free;
-  wire dq_advance = adv_free || (dq_retire && dq_at_base);
-
-  reg [1:0] dq_new_state;
-  always @(*) begin
-    if (rchk_answer) dq_new_state = ST_ANSWERED;
-    else if (dq_advance) dq_new_state = ST_FREE;
-    else dq_new_state = ST_RETIRED;
-  end
-  wire dq_write = rchk_answer || dq_retire || adv_free;
-
-  // Descriptor writes
-  wire [DESC_W-1:0] frm_desc;
-  assign frm_desc[D_STATE+:2] = ST_OPEN;
-  assign frm_desc[D_HEAD+:SLOT_W] = s_frm_head_slot;
-  assign frm_desc[D_COUNT+:MR_REC_CNT_W] = s_frm_count;
-  assign frm_desc[D_RESP+:MR_REC_CNT_W] = s_frm_resp_records;
-  assign frm_desc[D_HAS_RESP] = (s_frm_resp_records != 7'd0);
-  assign frm_desc[D_EPOCH+:MR_FEPOCH_W] = s_frm_epoch;
-  assign frm_desc[D_RETRY+:4] = 4'd0;
-
-  assign desc_wr_en = frm_to_ring || dq_write;
-  assign desc_wr_addr = frm_to_ring ? {frm_peer, next_psn[frm_peer][RING_W-1:0]} :
-      {dq_peer, dq_psn[RING_W-1:0]};
-  assign desc_wr_data = frm_to_ring ? frm_desc : {dq_desc[DESC_W-1:2], dq_new_state};
-
-  // Retire queue pushes
-  wire [RET_W-1:0] frm_ret_entry;
-  wire [RET_W-1:0] dq_ret_entry;
-  assign frm_ret_entry[R_HEAD+:SLOT_W] = s_frm_head_slot;
-  assign frm_ret_entry[R_COUNT+:MR_REC_CNT_W] = s_frm_count;
-  assign frm_ret_entry[R_RESP+:MR_REC_CNT_W] = s_frm_resp_records;
-  assign frm_ret_entry[R_EPOCH+:MR_FEPOCH_W] = s_frm_epoch;
-  assign frm_ret_entry[R_PEER+:8] = s_frm_peer;
-  assign frm_ret_entry[R_DOWN] = 1'b1;
-  assign dq_ret_entry[R_HEAD+:SLOT_W] = dq_desc[D_HEAD+:SLOT_W];
-  assign dq_ret_entry[R_COUNT+:MR_REC_CNT_W] = dq_desc[D_COUNT+:MR_REC_CNT_W];
-  assign dq_ret_entry[R_RESP+:MR_REC_CNT_W] = dq_desc[D_RESP+:MR_REC_CNT_W];
-  assign dq_ret_entry[R_EPOCH+:MR_FEPOCH_W] = dq_desc[D_EPOCH+:MR_FEPOCH_W];
-  assign dq_ret_entry[R_PEER+:8] = {{(8 - PEER_W) {1'b0}}, dq_peer};
-  assign dq_ret_entry[R_DOWN] = down_retire;
-
-  assign ret_push = frm_to_retire || dq_retire;
-  assign ret_push_data = frm_to_retire ? frm_ret_entry : dq_ret_entry;
-
-  // RESP check result
-  reg rchk_rvalid_reg;
-  reg rchk_ok_reg;
-  reg dup_resp_reg;
-  reg stray_resp_reg;
-  always @(posedge clk) begin
-    if (rst) begin
-      rchk_rvalid_reg <= 1'b0;
-      rchk_ok_reg <= 1'b0;
-      dup_resp_reg <= 1'b0;
-      stray_resp_reg <= 1'b0;
-    end else begin
-      rchk_rvalid_reg <= dq_valid && (dq_op == OP_RCHK);
-      rchk_ok_reg <= rchk_answer;
-      dup_resp_reg <= rchk_dup;
-      stray_resp_reg <= dq_valid && (dq_op == OP_RCHK) && !rchk_answer && !rchk_dup;
-    end
-  end
-  assign rchk_rvalid = rchk_rvalid_reg;
-  assign rchk_ok = rchk_ok_reg;
-  assign cnt_dup_resp = dup_resp_reg;
-  assign cnt_stray_resp = stray_resp_reg;
-
-  // Per-peer PSNs and counts
-  always @(posedge clk) begin
-    for (p = 0; p < NUM_PEERS; p = p + 1) begin
-      if (rst || (peer_open_valid && (open_peer == p[PEER_W-1:0]))) begin
-        next_psn[p] <= OPEN_PSN;
-        base_psn[p] <= OPEN_PSN;
-        ack_ptr[p] <= OPEN_PSN;
-        out_count[p] <= {OUT_W{1'b0}};
-        answered_count[p] <= {OUT_W{1'b0}};
-      end else begin
-        if (frm_to_ring && (frm_peer == p[PEER_W-1:0])) begin
-          next_psn[p]  <= next_psn[p] + 24'd1;
-          out_count[p] <= out_count[p] + 1'b1;
-        end
-        if (dq_advance && (dq_peer == p[PEER_W-1:0])) begin
-          base_psn[p]  <= base_psn[p] + 24'd1;
-          out_count[p] <= out_count[p] - 1'b1;
-        end
-        if (rchk_answer && (dq_peer == p[PEER_W-1:0])) begin
-          answered_count[p] <= answered_count[p] + 1'b1;
-        end
-        if (land_retire && (dq_peer == p[PEER_W-1:0])) begin
-          answered_count[p] <= answered_count[p] - 1'b1;
-        end
-        if ((ack_state == A_CALC2) && ack_valid_psn && (ack_peer == p[PEER_W-1:0]) && ack_cum) begin
-          ack_ptr[p] <= ack_psn;
-        end
-      end
-    end
-  end
-
-  // Peer flags
-  wire [NUM_PEERS-1:0] open_mask = peer_open_valid ? ({{(NUM_PEERS - 1) {1'b0}}, 1'b1} << open_peer) :
-      {NUM_PEERS{1'b0}};
-  wire [NUM_PEERS-1:0] down_mask = peer_down_valid ? ({{(NUM_PEERS - 1) {1'b0}}, 1'b1} << down_peer) :
-      {NUM_PEERS{1'b0}};
-  wire [NUM_PEERS-1:0] dn_start_mask = (dn_state == DN_IDLE) && (scan_req_reg != {NUM_PEERS{1'b0}}) ?
-      ({{(NUM_PEERS - 1) {1'b0}}, 1'b1} << first_peer(
-      scan_req_reg
-  )) : {NUM_PEERS{1'b0}};
-  wire [NUM_PEERS-1:0] adv_set_mask = dq_retire || dq_advance ?
-      ({{(NUM_PEERS - 1) {1'b0}}, 1'b1} << dq_peer) : {NUM_PEERS{1'b0}};
-  wire [NUM_PEERS-1:0] adv_clear_mask = adv_stop ? ({{(NUM_PEERS - 1) {1'b0}}, 1'b1} << dq_peer) :
-      {NUM_PEERS{1'b0}};
-
-  always @(posedge clk) begin
-    if (rst) begin
-      down_flag_reg <= {NUM_PEERS{1'b0}};
-      scan_req_reg <= {NUM_PEERS{1'b0}};
-      adv_pending_reg <= {NUM_PEERS{1'b0}};
-    end else begin
-      down_flag_reg <= (down_flag_reg | down_mask) & ~open_mask;
-      scan_req_reg <= ((scan_req_reg & ~dn_start_mask) | down_mask) & ~open_mask;
-      adv_pending_reg <= ((adv_pending_reg & ~adv_clear_mask) | adv_set_mask) & ~open_mask;
-    end
-  end
-
-  // ACK engine
-  assign s_ack_ready = (ack_state == A_IDLE);
-  wire ack_take = s_ack_valid && (ack_state == A_IDLE);
-  wire ack_abort = peer_open_valid && (open_peer == ack_peer);
-  assign ack_valid_psn = (ack_dist[23:OUT_W] == {(24 - OUT_W) {1'b0}}) &&
-      (ack_dist[OUT_W-1:0] <= ack_out);
-  wire ack_ptr_ok = (ack_ptr_dist[23:OUT_W] == {(24 - OUT_W) {1'b0}}) &&
-      (ack_ptr_dist[OUT_W-1:0] <= ack_out);
-  wire [OUT_W-1:0] ack_start = ack_ptr_ok ? ack_ptr_dist[OUT_W-1:0] : {OUT_W{1'b0}};
-  wire [OUT_W-1:0] ack_span = ack_out - ack_dist[OUT_W-1:0];
-  assign ack_cum = (ack_dist[OUT_W-1:0] > ack_start);
-
-  // Read the peer state in the handshake cycle. An ACK that meets the opening
-  // of its peer reads it again a cycle later, after the clear.
-  wire ack_open_hit = peer_open_valid && (open_peer == s_ack_peer[PEER_W-1:0]);
-  wire [PEER_W-1:0] calc_peer = (ack_state == A_IDLE) ? s_ack_peer[PEER_W-1:0] : ack_peer;
-  wire [23:0] calc_psn = (ack_state == A_IDLE) ? s_ack_psn : ack_psn;
-
-  // SACK bits beyond the next PSN are ignored
-  reg [63:0] sack_window;
-  integer b;
-  always @(*) begin
-    for (b = 0; b < 64; b = b + 1) begin
-      sack_window[b] = ({2'b00, b[6:0]} + 9'd1) < ack_span;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      ack_state   <= A_IDLE;
-      bad_ack_reg <= 1'b0;
-    end else begin
-      bad_ack_reg <= 1'b0;
-      case (ack_state)
-        A_IDLE: begin
-          if (s_ack_valid) ack_state <= ack_open_hit ? A_CALC1 : A_CALC2;
-        end
-        A_CALC1: begin
-          ack_state <= ack_abort ? A_IDLE : A_CALC2;
-        end
-        A_CALC2: begin
-          if (ack_abort) begin
-            ack_state <= A_IDLE;
-          end else if (!ack_valid_psn) begin
-            bad_ack_reg <= 1'b1;
-            ack_state   <= A_IDLE;
-          end else begin
-            ack_state <= A_CUM;
-          end
-        end
-        A_CUM: begin
-          if (ack_abort) ack_state <= A_IDLE;
-          else if ((ack_scan_left == {OUT_W{1'b0}}) ||
-                   ((ack_scan_left == {{(OUT_W - 1) {1'b0}}, 1'b1}) && grant_ack))
-            ack_state <= A_SACK;
-        end
-        A_SACK: begin
-          if (ack_abort || (ack_sack == 64'd0)) ack_state <= A_IDLE;
-        end
-        default: ack_state <= A_IDLE;
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ack_take) begin
-      ack_peer <= s_ack_peer[PEER_W-1:0];
-      ack_psn  <= s_ack_psn;
-      ack_sack <= s_ack_sack;
-    end
-    if (ack_take || (ack_state == A_CALC1)) begin
-      ack_dist <= calc_psn - base_psn[calc_peer];
-      ack_ptr_dist <= ack_ptr[calc_peer] - base_psn[calc_peer];
-      ack_ptr_psn <= ack_ptr[calc_peer];
-      ack_base_psn <= base_psn[calc_peer];
-      ack_out <= out_count[calc_peer];
-      ack_psn_next <= calc_psn + 24'd1;
-    end
-    case (ack_state)
-      A_CALC2: begin
-        ack_scan_psn <= ack_ptr_ok ? ack_ptr_psn : ack_base_psn;
-        ack_scan_left <= ack_cum ? ack_dist[OUT_W-1:0] - ack_start : {OUT_W{1'b0}};
-        ack_sack <= ack_sack & sack_window;
-      end
-      A_CUM: begin
-        if (grant_ack) begin
-          ack_scan_psn  <= ack_scan_psn + 24'd1;
-          ack_scan_left <= ack_scan_left - 1'b1;
-        end
-      end
-      A_SACK: begin
-        if (grant_ack) ack_sack[sack_index] <= 1'b0;
-      end
-      default: ;
-    endcase
-  end
-  assign cnt_bad_ack = bad_ack_reg;
-
-  // Down scan
-  always @(posedge clk) begin
-    if (rst) begin
-      dn_state <= DN_IDLE;
-    end else begin
-      case (dn_state)
-        DN_IDLE: begin
-          if (scan_req_reg != {NUM_PEERS{1'b0}}) dn_state <= DN_CALC;
-        end
-        DN_CALC: begin
-          dn_state <= DN_SCAN;
-        end
-        DN_SCAN: begin
-          if ((dn_left == {OUT_W{1'b0}}) || ((dn_left == {{(OUT_W - 1) {1'b0}}, 1'b1}) && grant_dn))
-            dn_state <= DN_IDLE;
-        end
-        default: dn_state <= DN_IDLE;
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    case (dn_state)
-      DN_IDLE: dn_peer <= first_peer(scan_req_reg);
-      DN_CALC: begin
-        dn_psn  <= base_psn[dn_peer];
-        dn_left <= out_count[dn_peer];
-      end
-      DN_SCAN: begin
-        if (grant_dn) begin
-          dn_psn  <= dn_psn + 24'd1;
-          dn_left <= dn_left - 1'b1;
-        end
-      end
-      default: ;
-    endcase
-  end
 
   // Retire walks
-  reg [1:0] walk_state;
-  reg [SLOT_W-1:0] walk_head;
-  reg [6:0] walk_count;
-  reg [6:0] walk_resp;
-  reg [1:0] walk_epoch;
-  reg [7:0] walk_peer;
-  reg walk_down;
-  reg retired_valid_reg;
-  reg [1:0] retired_epoch_reg;
-  reg [6:0] retired_count_reg;
-  reg credit_valid_reg;
-  reg [7:0] credit_peer_reg;
-  reg [6:0] credit_records_reg;
+  wire held_inc_valid = s_frm_valid && s_frm_ready && (s_frm_resp_records != 7'd0);
+  wire retire_idle;
 
-  wire walk_beat = (walk_state == K_BEATS) && s_walk_valid && m_done_ready;
-  wire walk_end = walk_beat && s_walk_last;
-  // Start the walk of a retire that finds the queue empty and the walker idle
-  assign ret_direct = ret_push && !ret_valid && (walk_state == K_IDLE);
-  assign ret_pop = ret_valid && ((walk_state == K_IDLE) || walk_end);
-  wire walk_take = ret_pop || ret_direct;
-  wire [RET_W-1:0] walk_entry = ret_valid ? ret_data : ret_push_data;
-  wire empty_frame = (walk_entry[R_COUNT+:MR_REC_CNT_W] == 7'd0);
+  mr_rel_retire #(
+      .SLOT_W(SLOT_W)
+  ) u_retire (
+      .clk(clk),
+      .rst(rst),
+      .ret_push_valid(ret_push_valid),
+      .ret_push_head(ret_push_head),
+      .ret_push_count(ret_push_count),
+      .ret_push_resp(ret_push_resp),
+      .ret_push_epoch(ret_push_epoch),
+      .ret_push_peer(ret_push_peer),
+      .ret_push_down(ret_push_down),
+      .ret_room(ret_room),
+      .m_walk_valid(m_walk_valid),
+      .m_walk_ready(m_walk_ready),
+      .m_walk_slot(m_walk_slot),
+      .m_walk_count(m_walk_count),
+      .s_walk_valid(s_walk_valid),
+      .s_walk_ready(s_walk_ready),
+      .s_walk_slot(s_walk_slot),
+      .s_walk_last(s_walk_last),
+      .m_done_valid(m_done_valid),
+      .m_done_ready(m_done_ready),
+      .m_done_slot(m_done_slot),
+      .m_done_status(m_done_status),
+      .retired_valid(retired_valid),
+      .retired_epoch(retired_epoch),
+      .retired_count(retired_count),
+      .credit_ret_valid(credit_ret_valid),
+      .credit_ret_peer(credit_ret_peer),
+      .credit_ret_records(credit_ret_records),
+      .held_inc_valid(held_inc_valid),
+      .held_inc_epoch(s_frm_epoch),
+      .epoch_cur(epoch_cur),
+      .resp_held(resp_held),
+      .retire_idle(retire_idle)
+  );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      walk_state <= K_IDLE;
-    end else begin
-      if (walk_take) walk_state <= empty_frame ? K_IDLE : K_REQ;
-      else if (walk_end) walk_state <= K_IDLE;
-      else if ((walk_state == K_REQ) && m_walk_ready) walk_state <= K_BEATS;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (walk_take) begin
-      walk_head  <= walk_entry[R_HEAD+:SLOT_W];
-      walk_count <= walk_entry[R_COUNT+:MR_REC_CNT_W];
-      walk_resp  <= walk_entry[R_RESP+:MR_REC_CNT_W];
-      walk_epoch <= walk_entry[R_EPOCH+:MR_FEPOCH_W];
-      walk_peer  <= walk_entry[R_PEER+:8];
-      walk_down  <= walk_entry[R_DOWN];
-    end
-  end
-
-  // Report a frame after its last slot
-  always @(posedge clk) begin
-    if (rst) begin
-      retired_valid_reg <= 1'b0;
-      credit_valid_reg  <= 1'b0;
-    end else begin
-      retired_valid_reg <= walk_end;
-      credit_valid_reg  <= walk_end && (walk_resp != 7'd0);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (walk_end) begin
-      retired_epoch_reg  <= walk_epoch;
-      retired_count_reg  <= walk_count;
-      credit_peer_reg    <= walk_peer;
-      credit_records_reg <= walk_resp;
-    end
-  end
-
-  // Count frames with responses by epoch tag. A next-epoch PUT may read a
-  // buffer that one of these GETs is landing in, so next-epoch formation
-  // waits until the released epoch has none left.
-  localparam integer HELD_W = 14;
-  reg [HELD_W-1:0] held_count[0:3];
-  wire held_inc = frm_fire && (s_frm_resp_records != 7'd0);
-  wire held_dec = walk_end && (walk_resp != 7'd0);
-  integer e;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      for (e = 0; e < 4; e = e + 1) held_count[e] <= {HELD_W{1'b0}};
-    end else begin
-      for (e = 0; e < 4; e = e + 1) begin
-        if ((held_inc && s_frm_epoch == e[1:0]) && !(held_dec && walk_epoch == e[1:0]))
-          held_count[e] <= held_count[e] + 1'b1;
-        else if (!(held_inc && s_frm_epoch == e[1:0]) && (held_dec && walk_epoch == e[1:0]))
-          held_count[e] <= held_count[e] - 1'b1;
-      end
-    end
-  end
-
-  assign resp_held = (held_count[epoch_cur] != {HELD_W{1'b0}});
-
-  assign m_walk_valid = (walk_state == K_REQ);
-  assign m_walk_slot = walk_head;
-  assign m_walk_count = walk_count;
-  assign m_done_valid = (walk_state == K_BEATS) && s_walk_valid;
-  assign s_walk_ready = (walk_state == K_BEATS) && m_done_ready;
-  assign m_done_slot = s_walk_slot;
-  assign m_done_status = walk_down ? MR_ST_PEER_DOWN : MR_ST_OK;
-  assign retired_valid = retired_valid_reg;
-  assign retired_epoch = retired_epoch_reg;
-  assign retired_count = retired_count_reg;
-  assign credit_ret_valid = credit_valid_reg;
-  assign credit_ret_peer = credit_peer_reg;
-  assign credit_ret_records = credit_records_reg;
-
-  // Window, busy and idle
-  reg [NUM_PEERS-1:0] window_open;
-  reg [NUM_PEERS-1:0] answered_busy;
-  reg any_out;
-  always @(*) begin
-    any_out = 1'b0;
-    for (p = 0; p < NUM_PEERS; p = p + 1) begin
-      window_open[p] = (out_count[p] < 9'd255);
-      answered_busy[p] = (answered_count[p] != {OUT_W{1'b0}}) || scan_req_reg[p] ||
-          ((dn_state != DN_IDLE) && (dn_peer == p[PEER_W-1:0])) ||
-          (rq_valid && (rq_op == OP_DOWN) && (rq_peer == p[PEER_W-1:0])) ||
-          (dq_valid && (dq_op == OP_DOWN) && (dq_peer == p[PEER_W-1:0]));
-      any_out = any_out || (out_count[p] != {OUT_W{1'b0}});
-    end
-  end
-  assign rel_window_open = window_open;
-
-  // Flat copies of the per-peer counts for the bound checker
-  reg [NUM_PEERS*OUT_W-1:0] out_flat;
-  reg [NUM_PEERS*OUT_W-1:0] answered_flat;
-  always @(*) begin
-    for (p = 0; p < NUM_PEERS; p = p + 1) begin
-      out_flat[p*OUT_W+:OUT_W] = out_count[p];
-      answered_flat[p*OUT_W+:OUT_W] = answered_count[p];
-    end
-  end
-  assign peer_answered_busy = answered_busy;
-
+  // Idle
   reg idle_reg;
   always @(posedge clk) begin
     if (rst) begin
       idle_reg <= 1'b0;
     end else begin
-      idle_reg <= !any_out && (ack_state == A_IDLE) && (dn_state == DN_IDLE) &&
-          (scan_req_reg == {NUM_PEERS{1'b0}}) && !land_valid && !rq_valid && !dq_valid &&
-          !ret_valid && (walk_state == K_IDLE) && !s_frm_valid && !s_ack_valid &&
+      idle_reg <= ring_idle && ack_idle && retire_idle && !s_frm_valid && !s_ack_valid &&
           !land_done_valid;
     end
   end
@@ -832,8 +260,7 @@ module mr_reliability #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = &{1'b0, cfg_rto, cfg_retry_limit, cfg_credit_max, cfg_credit_period,
       s_ack_throttle, s_ack_nak, s_ack_peer, s_ack_nak_psn, peer_open_index, peer_down_index,
-      s_frm_peer, s_rchk_peer, land_done_peer, ret_push_ready, land_push_ready,
-      land_count, out_flat, answered_flat};
+      s_rchk_peer, land_done_peer};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,2 +1,3 @@
-${MR_ROOT}/dv/checkers/mr_reliability_chk.sv
+${MR_ROOT}/dv/checkers/mr_rel_ring_chk.sv
+${MR_ROOT}/dv/checkers/mr_rel_retire_chk.sv
 ${MR_ROOT}/dv/checkers/mr_resp_land_chk.sv

@@ -5,6 +5,9 @@ ${MR_ROOT}/rtl/mr_ram_1r1w.v
 ${MR_ROOT}/rtl/mr_commit.v
 ${MR_ROOT}/rtl/mr_rr_pick.v
 ${MR_ROOT}/rtl/mr_axi_port.v
+${MR_ROOT}/rtl/mr_rel_ring.v
+${MR_ROOT}/rtl/mr_rel_ack.v
+${MR_ROOT}/rtl/mr_rel_retire.v
 ${MR_ROOT}/rtl/mr_reliability.v
 ${MR_ROOT}/rtl/mr_tx_arb.v
 ${MR_ROOT}/dv/formal/mr_fifo_fv.sv

@@ -146,7 +146,7 @@ module mr_reliability_fv (
 
   wire frm_take = s_frm_valid && s_frm_ready;
   wire frm_peer = s_frm_peer[0];
-  wire frm_ring = frm_take && !s_frm_flush && !dut.down_flag_reg[frm_peer];
+  wire frm_ring = frm_take && !s_frm_flush && !dut.u_ring.down_flag_reg[frm_peer];
   wire rchk_take = s_rchk_valid && s_rchk_ready;
   wire walk_req = m_walk_valid && m_walk_ready;
   wire walk_beat = s_walk_valid && s_walk_ready;
@@ -208,9 +208,9 @@ module mr_reliability_fv (
   reg [ 1:0] mark_state;
   reg [ 1:0] mark_retires;
 
-  wire mark_hit = marked && (dut.dq_peer == mark_peer) && (dut.dq_psn == mark_psn);
-  wire mark_retire_now = mark_hit && dut.dq_retire;
-  wire mark_answer_now = mark_hit && dut.rchk_answer;
+  wire mark_hit = marked && (dut.u_ring.dq_peer == mark_peer) && (dut.u_ring.dq_psn == mark_psn);
+  wire mark_retire_now = mark_hit && dut.u_ring.dq_retire;
+  wire mark_answer_now = mark_hit && dut.u_ring.rchk_answer;
   wire mark_killed = marked && peer_open_valid && (peer_open_index[0] == mark_peer);
 
   always @(posedge clk) begin
@@ -264,9 +264,10 @@ module mr_reliability_fv (
   always @(posedge clk) begin
     if (!init && !rst) begin
       for (p = 0; p < 2; p = p + 1) begin
-        assert (dut.next_psn[p] - dut.base_psn[p] == {15'd0, dut.out_count[p]});
-        assert (dut.out_count[p] <= 9'd255);
-        assert (rel_window_open[p] == (dut.next_psn[p] - dut.base_psn[p] < 24'd255));
+        assert (dut.u_ring.next_psn[p] - dut.u_ring.base_psn[p] ==
+                {15'd0, dut.u_ring.out_count[p]});
+        assert (dut.u_ring.out_count[p] <= 9'd255);
+        assert (rel_window_open[p] == (dut.u_ring.next_psn[p] - dut.u_ring.base_psn[p] < 24'd255));
       end
 
       assert (records_retired <= records_in);

@@ -143,5 +143,29 @@ bind mr_reliability mr_reliability_sva #(
     .OUT_W(OUT_W),
     .PEER_W(PEER_W)
 ) u_reliability_sva (
-    .*
+    .clk(clk),
+    .rst(rst),
+    .peer_open_valid(peer_open_valid),
+    .peer_open_index(peer_open_index),
+    .s_frm_valid(s_frm_valid),
+    .s_frm_ready(s_frm_ready),
+    .s_frm_peer(s_frm_peer),
+    .s_frm_count(s_frm_count),
+    .s_frm_resp_records(s_frm_resp_records),
+    .s_frm_psn(s_frm_psn),
+    .frm_to_ring(u_ring.frm_to_ring),
+    .rel_window_open(rel_window_open),
+    .rchk_rvalid(rchk_rvalid),
+    .rchk_ok(rchk_ok),
+    .m_done_valid(m_done_valid),
+    .m_done_ready(m_done_ready),
+    .retired_valid(retired_valid),
+    .retired_count(retired_count),
+    .next_psn(u_ring.next_psn),
+    .base_psn(u_ring.base_psn),
+    .out_flat(u_ring.out_flat),
+    .dq_retire(u_ring.dq_retire),
+    .rchk_answer(u_ring.rchk_answer),
+    .dq_peer(u_ring.dq_peer),
+    .dq_psn(u_ring.dq_psn)
 );

@@ -111,9 +111,9 @@ module tb_reliability_sva;
     beat_took <= s_walk_valid && s_walk_ready;
     walk_count_taken <= m_walk_count;
     walk_slot_taken <= m_walk_slot;
-    if (!rst && dut.rchk_answer) begin
-      landable.push_back(dut.dq_psn);
-      landable_peer.push_back(8'(dut.dq_peer));
+    if (!rst && dut.u_ring.rchk_answer) begin
+      landable.push_back(dut.u_ring.dq_psn);
+      landable_peer.push_back(8'(dut.u_ring.dq_peer));
     end
     if (!rst && rchk_ok) rchk_oks++;
     if (!rst && rel_window_open != '1) window_closed++;
@@ -140,14 +140,14 @@ module tb_reliability_sva;
       p = $urandom_range(NUM_PEERS - 1);
       s_ack_valid = ($urandom_range(99) < ack_pct);
       s_ack_peer = 8'(p);
-      s_ack_psn = dut.base_psn[p] + $urandom_range(0, 12) - 2;
+      s_ack_psn = dut.u_ring.base_psn[p] + $urandom_range(0, 12) - 2;
       s_ack_sack = {$urandom, $urandom} & {$urandom, $urandom};
     end
     if (!s_rchk_valid || rchk_took) begin
       p = $urandom_range(NUM_PEERS - 1);
       s_rchk_valid = ($urandom_range(99) < rchk_pct);
       s_rchk_peer = 8'(p);
-      s_rchk_psn = dut.base_psn[p] + $urandom_range(0, 20) - 2;
+      s_rchk_psn = dut.u_ring.base_psn[p] + $urandom_range(0, 20) - 2;
     end
   endtask
 

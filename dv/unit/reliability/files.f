@@ -1,6 +1,10 @@
 +incdir+${MR_ROOT}/rtl
 ${MR_ROOT}/rtl/mr_ram_1r1w.v
 ${MR_ROOT}/rtl/mr_fifo.v
+${MR_ROOT}/rtl/mr_rel_ring.v
+${MR_ROOT}/rtl/mr_rel_ack.v
+${MR_ROOT}/rtl/mr_rel_retire.v
 ${MR_ROOT}/rtl/mr_reliability.v
 ${MR_ROOT}/dv/unit/reliability/tb_reliability.sv
-${MR_ROOT}/dv/checkers/mr_reliability_chk.sv
+${MR_ROOT}/dv/checkers/mr_rel_ring_chk.sv
+${MR_ROOT}/dv/checkers/mr_rel_retire_chk.sv

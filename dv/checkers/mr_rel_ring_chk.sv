@@ -1,7 +1,6 @@
-// Reliability engine checks
-module mr_reliability_chk #(
+// Descriptor ring checks
+module mr_rel_ring_chk #(
     parameter int NUM_PEERS = 32,
-    parameter int SLOT_W = 10,
     parameter int OUT_W = 9
 ) (
     input logic clk,
@@ -14,23 +13,10 @@ module mr_reliability_chk #(
     input logic dq_write,
     input logic rchk_answer,
     input logic land_retire,
-    input logic ret_push,
-    input logic ret_push_ready,
     input logic land_done_valid,
     input logic land_push_ready,
     input logic [NUM_PEERS*OUT_W-1:0] out_flat,
-    input logic [NUM_PEERS*OUT_W-1:0] answered_flat,
-    input logic m_walk_valid,
-    input logic m_walk_ready,
-    input logic [SLOT_W-1:0] m_walk_slot,
-    input logic [6:0] m_walk_count,
-    input logic s_walk_valid,
-    input logic s_walk_ready,
-    input logic s_walk_last,
-    input logic m_done_valid,
-    input logic m_done_ready,
-    input logic [SLOT_W-1:0] m_done_slot,
-    input logic [7:0] m_done_status
+    input logic [NUM_PEERS*OUT_W-1:0] answered_flat
 );
 
   localparam logic [1:0] ST_FREE = 2'd0;
@@ -53,9 +39,6 @@ module mr_reliability_chk #(
   a_one_writer :
   assert property (@(posedge clk) disable iff (rst) !(frm_to_ring && dq_valid));
 
-  a_retire_room :
-  assert property (@(posedge clk) disable iff (rst) ret_push |-> ret_push_ready);
-
   a_land_room :
   assert property (@(posedge clk) disable iff (rst) land_done_valid |-> land_push_ready);
 
@@ -74,51 +57,12 @@ module mr_reliability_chk #(
   a_land_underflow :
   assert property (@(posedge clk) disable iff (rst) land_retire |-> dq_state == ST_ANSWERED);
 
-  // Handshake stability
-  a_walk_hold :
-  assert property (@(posedge clk) disable iff (rst) m_walk_valid && !m_walk_ready |=>
-      m_walk_valid && $stable(
-      m_walk_slot
-  ) && $stable(
-      m_walk_count
-  ));
-  a_done_hold :
-  assert property (@(posedge clk) disable iff (rst) m_done_valid && !m_done_ready |=>
-      m_done_valid && $stable(
-      m_done_slot
-  ) && $stable(
-      m_done_status
-  ));
-
-  // Walk length matches the requested count
-  int walk_beats;
-  int walk_expect;
-  always @(posedge clk) begin
-    if (rst) begin
-      walk_beats <= 0;
-    end else begin
-      if (m_walk_valid && m_walk_ready) begin
-        walk_expect <= m_walk_count;
-        walk_beats  <= 0;
-      end
-      if (s_walk_valid && s_walk_ready) begin
-        walk_beats <= walk_beats + 1;
-        if (s_walk_last) begin
-          a_walk_count :
-          assert (walk_beats + 1 == walk_expect)
-          else $error("walk of %0d slots, %0d requested", walk_beats + 1, walk_expect);
-        end
-      end
-    end
-  end
-
 endmodule
 
-bind mr_reliability mr_reliability_chk #(
+bind mr_rel_ring mr_rel_ring_chk #(
     .NUM_PEERS(NUM_PEERS),
-    .SLOT_W(SLOT_W),
     .OUT_W(OUT_W)
-) u_reliability_chk (
+) u_ring_chk (
     .clk(clk),
     .rst(rst),
     .dq_valid(dq_valid),
@@ -129,21 +73,8 @@ bind mr_reliability mr_reliability_chk #(
     .dq_write(dq_write),
     .rchk_answer(rchk_answer),
     .land_retire(land_retire),
-    .ret_push(ret_push),
-    .ret_push_ready(ret_push_ready),
     .land_done_valid(land_done_valid),
     .land_push_ready(land_push_ready),
     .out_flat(out_flat),
-    .answered_flat(answered_flat),
-    .m_walk_valid(m_walk_valid),
-    .m_walk_ready(m_walk_ready),
-    .m_walk_slot(m_walk_slot),
-    .m_walk_count(m_walk_count),
-    .s_walk_valid(s_walk_valid),
-    .s_walk_ready(s_walk_ready),
-    .s_walk_last(s_walk_last),
-    .m_done_valid(m_done_valid),
-    .m_done_ready(m_done_ready),
-    .m_done_slot(m_done_slot),
-    .m_done_status(m_done_status)
+    .answered_flat(answered_flat)
 );
