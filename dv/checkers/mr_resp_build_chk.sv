@@ -1,29 +1,23 @@
 // RESP builder assertions
 module mr_resp_build_chk #(
-    parameter int DATA_W = 512,
-    parameter int NUM_PEERS = 32,
-    parameter int RESP_CREDIT = 32
+    parameter int DATA_W = 512
 ) (
-    input logic                                         clk,
-    input logic                                         rst,
-    input logic                                         m_frame_valid,
-    input logic                                         m_frame_ready,
-    input logic [                                  7:0] m_frame_peer,
-    input logic [                                 23:0] m_frame_psn,
-    input logic [                                  6:0] m_frame_records,
-    input logic [                                 12:0] m_frame_bytes,
-    input logic                                         m_body_valid,
-    input logic                                         m_body_ready,
-    input logic [                           DATA_W-1:0] m_body_data,
-    input logic                                         m_body_last,
-    input logic [NUM_PEERS*($clog2(RESP_CREDIT)+1)-1:0] part_count_reg,
-    input logic [                                  6:0] pool_count_reg,
-    input logic                                         s_job_valid,
-    input logic                                         s_job_ready,
-    input logic                                         s_job_dup
+    input logic              clk,
+    input logic              rst,
+    input logic              m_frame_valid,
+    input logic              m_frame_ready,
+    input logic [       7:0] m_frame_peer,
+    input logic [      23:0] m_frame_psn,
+    input logic [       6:0] m_frame_records,
+    input logic [      12:0] m_frame_bytes,
+    input logic              m_body_valid,
+    input logic              m_body_ready,
+    input logic [DATA_W-1:0] m_body_data,
+    input logic              m_body_last,
+    input logic              s_job_valid,
+    input logic              s_job_ready,
+    input logic              s_job_dup
 );
-
-  localparam int PCNT_W = $clog2(RESP_CREDIT) + 1;
 
   // Handshake stability
   a_frame_stable :
@@ -37,15 +31,6 @@ module mr_resp_build_chk #(
       m_body_valid && !m_body_ready |=> m_body_valid && $stable(
       {m_body_data, m_body_last}
   ));
-
-  // Partitions and the duplicate pool never overflow
-  for (genvar p = 0; p < NUM_PEERS; p++) begin : g_part
-    a_partition :
-    assert property (@(posedge clk) disable iff (rst)
-        part_count_reg[p*PCNT_W+:PCNT_W] <= RESP_CREDIT);
-  end
-  a_pool :
-  assert property (@(posedge clk) disable iff (rst) pool_count_reg <= 7'd64);
 
   // An original job always finds room, because its records are within the credit
   a_job_room :
@@ -82,8 +67,4 @@ module mr_resp_build_chk #(
 
 endmodule
 
-bind mr_resp_build mr_resp_build_chk #(
-    .DATA_W(DATA_W),
-    .NUM_PEERS(NUM_PEERS),
-    .RESP_CREDIT(RESP_CREDIT)
-) u_resp_build_chk (.*);
+bind mr_resp_build mr_resp_build_chk #(.DATA_W(DATA_W)) u_resp_build_chk (.*);

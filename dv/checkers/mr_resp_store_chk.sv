@@ -1,0 +1,28 @@
+// RESP descriptor store assertions
+module mr_resp_store_chk #(
+    parameter int NUM_PEERS   = 32,
+    parameter int RESP_CREDIT = 32
+) (
+    input logic                                         clk,
+    input logic                                         rst,
+    input logic [NUM_PEERS*($clog2(RESP_CREDIT)+1)-1:0] part_count_reg,
+    input logic [                                  6:0] pool_count_reg
+);
+
+  localparam int PCNT_W = $clog2(RESP_CREDIT) + 1;
+
+  // Partitions and the duplicate pool never overflow
+  for (genvar p = 0; p < NUM_PEERS; p++) begin : g_part
+    a_partition :
+    assert property (@(posedge clk) disable iff (rst)
+        part_count_reg[p*PCNT_W+:PCNT_W] <= RESP_CREDIT);
+  end
+  a_pool :
+  assert property (@(posedge clk) disable iff (rst) pool_count_reg <= 7'd64);
+
+endmodule
+
+bind mr_resp_store mr_resp_store_chk #(
+    .NUM_PEERS  (NUM_PEERS),
+    .RESP_CREDIT(RESP_CREDIT)
+) u_resp_store_chk (.*);
