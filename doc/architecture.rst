@@ -218,6 +218,20 @@ retired), head slot, record count, response records, response flag, epoch.
   after a fence never reads its payload before an earlier GET has landed in
   the same buffer.
 
+``mr_reliability`` connects three modules:
+
+===================  =========================================================
+Module               Contents
+===================  =========================================================
+``mr_rel_ring``      descriptor RAM, per-peer PSNs and counts, landing FIFO,
+                     and the read pipeline that RESP checks, landings, ACKs,
+                     down scans and base advances share
+``mr_rel_ack``       ACK engine (range check, cumulative walk, SACK bits) and
+                     the cumulative pointer of each peer
+``mr_rel_retire``    retire queue, slot walks, ``retired_*``, ``credit_ret_*``
+                     and ``resp_held``
+===================  =========================================================
+
 RX parser (``mr_rx_parser``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -279,6 +293,19 @@ fewer records; the builder drops such a job and counts it. For each job, in
 order, it reads the GET data (read client 2), builds the records and offers
 a RESP frame on ``m_frame_*`` once all its data is present. Descriptors are
 freed when the frame has been sent.
+
+``mr_resp_build`` connects these modules and holds the RESP buffer banks and
+the frame offer and body stream:
+
+===================  =========================================================
+Module               Contents
+===================  =========================================================
+``mr_resp_store``    descriptor RAMs of the partitions and the duplicate pool,
+                     with their counts and pointers
+``mr_resp_setup``    job queue, pool scan, record headers and pad chunks,
+                     read commands and the queue of built frames
+``mr_resp_read``     GET data reads and their realignment into the buffer
+===================  =========================================================
 
 RESP landing (``mr_resp_land``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
