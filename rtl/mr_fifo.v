@@ -66,36 +66,35 @@ module mr_fifo #(
       end
     end else begin : g_ram
       // Large FIFOs keep their entries in a RAM with a registered read. The
-      // head is prefetched into a two-entry output queue, a push into an
-      // empty FIFO goes straight to that queue, and a word that arrives from
-      // the RAM while the queue is empty is shown at once. The FIFO is then
-      // never empty at its output while it holds a word, as the flop FIFO.
+      // fetch is decided from registered state only, so the consumer's ready
+      // never reaches the RAM, and fetched words land in a three-entry output
+      // queue whose head is the output register. Three entries cover the
+      // fetch in flight, so a word leaves every cycle. A push into an empty
+      // FIFO goes straight to the queue.
+      localparam [2:0] OUT_DEPTH = 3'd3;
+
       reg [ADDR_W-1:0] wr_ptr_reg;
       reg [ADDR_W-1:0] rd_ptr_reg;
       reg [ADDR_W:0] stored_reg;
       reg fetch_reg;
-      reg [WIDTH-1:0] out_data_reg[0:1];
-      reg out_head_reg;
+      reg [WIDTH-1:0] out_data_reg[0:2];
       reg [1:0] out_count_reg;
       wire [WIDTH-1:0] ram_data;
 
-      // Fetch while the output queue has room for the word in flight
-      wire [2:0] out_planned = {1'b0, out_count_reg} + {2'b00, fetch_reg};
-      wire fetch = (stored_reg != {(ADDR_W + 1) {1'b0}}) &&
-          ((out_planned < 3'd2) || ((out_planned == 3'd2) && pop));
-      wire show_ram = (out_count_reg == 2'd0) && fetch_reg;
-      wire out_take = pop && !show_ram;
-      wire fetch_in = fetch_reg && !(show_ram && pop);
+      // Fetch while the queue has room beside the word in flight
+      wire [2:0] out_filled = {1'b0, out_count_reg} + {2'b00, fetch_reg};
+      wire fetch = (stored_reg != {(ADDR_W + 1) {1'b0}}) && (out_filled < OUT_DEPTH);
 
-      // Route a push to the output queue while the RAM holds nothing older
-      wire [2:0] out_filled = {1'b0, out_count_reg} + {2'b00, fetch_in};
-      wire direct = push && (stored_reg == {(ADDR_W + 1) {1'b0}}) && (out_filled < 3'd2);
+      // Route a push to the queue while the RAM holds nothing older
+      wire direct = push && (stored_reg == {(ADDR_W + 1) {1'b0}}) && (out_filled < OUT_DEPTH);
       wire ram_push = push && !direct;
-      wire [0:0] out_tail = out_head_reg + out_count_reg[0];
-      wire [0:0] out_tail_next = out_head_reg + out_count_reg[0] + fetch_in;
 
-      assign m_valid = (out_count_reg != 2'd0) || fetch_reg;
-      assign m_data  = show_ram ? ram_data : out_data_reg[out_head_reg];
+      // Place the arriving word, then the direct push, behind the kept ones
+      wire [1:0] fill_pos = out_count_reg - {1'b0, pop};
+      wire [1:0] direct_pos = fill_pos + {1'b0, fetch_reg};
+
+      assign m_valid = (out_count_reg != 2'd0);
+      assign m_data  = out_data_reg[0];
 
       mr_ram_1r1w #(
           .WIDTH (WIDTH),
@@ -127,19 +126,25 @@ module mr_fifo #(
         end
       end
 
-      // Output queue, the fetched word ahead of a direct push
+      // Shift the queue on a pop and fill behind the kept entries
       always @(posedge clk) begin
-        if (fetch_in) out_data_reg[out_tail] <= ram_data;
-        if (direct) out_data_reg[fetch_in ? out_tail_next : out_tail] <= s_data;
+        if (fetch_reg && (fill_pos == 2'd0)) out_data_reg[0] <= ram_data;
+        else if (direct && (direct_pos == 2'd0)) out_data_reg[0] <= s_data;
+        else if (pop) out_data_reg[0] <= out_data_reg[1];
+
+        if (fetch_reg && (fill_pos == 2'd1)) out_data_reg[1] <= ram_data;
+        else if (direct && (direct_pos == 2'd1)) out_data_reg[1] <= s_data;
+        else if (pop) out_data_reg[1] <= out_data_reg[2];
+
+        if (fetch_reg && (fill_pos == 2'd2)) out_data_reg[2] <= ram_data;
+        else if (direct && (direct_pos == 2'd2)) out_data_reg[2] <= s_data;
       end
 
       always @(posedge clk) begin
         if (rst) begin
-          out_head_reg  <= 1'b0;
           out_count_reg <= 2'd0;
         end else begin
-          if (out_take) out_head_reg <= out_head_reg + 1'b1;
-          out_count_reg <= out_count_reg + {1'b0, fetch_in} + {1'b0, direct} - {1'b0, out_take};
+          out_count_reg <= out_count_reg + {1'b0, fetch_reg} + {1'b0, direct} - {1'b0, pop};
         end
       end
     end

@@ -3,7 +3,8 @@ module mr_ram_1r1w_be #(
     parameter integer WIDTH = 512,
     parameter integer DEPTH = 256,
     parameter integer ADDR_W = 8,
-    parameter integer FLOP_MAX_BITS = 4096
+    parameter integer FLOP_MAX_BITS = 4096,
+    parameter integer IN_REG = 0
 ) (
     input wire clk,
 
@@ -38,7 +39,8 @@ module mr_ram_1r1w_be #(
       mr_ram_tile_array #(
           .WIDTH (WIDTH),
           .DEPTH (DEPTH),
-          .ADDR_W(ADDR_W)
+          .ADDR_W(ADDR_W),
+          .IN_REG(IN_REG)
       ) u_array (
           .clk(clk),
           .wr_en(wr_en),
@@ -52,20 +54,61 @@ module mr_ram_1r1w_be #(
     end else begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rd_data_reg;
+      wire mem_wr_en;
+      wire [ADDR_W-1:0] mem_wr_addr;
+      wire [WIDTH-1:0] mem_wr_data;
+      wire [WIDTH/8-1:0] mem_wr_be;
+      wire mem_rd_en;
+      wire [ADDR_W-1:0] mem_rd_addr;
       integer b;
+
+      if (IN_REG != 0) begin : g_in_reg
+        reg wr_en_reg;
+        reg [ADDR_W-1:0] wr_addr_reg;
+        reg [WIDTH-1:0] wr_data_reg;
+        reg [WIDTH/8-1:0] wr_be_reg;
+        reg rd_en_reg;
+        reg [ADDR_W-1:0] rd_addr_reg;
+
+        // Register both ports, as the tiles do. The enables follow the
+        // user's reset one cycle late and the array holds no reset state, so
+        // they take no reset.
+        always @(posedge clk) begin
+          wr_en_reg   <= wr_en;
+          wr_addr_reg <= wr_addr;
+          wr_data_reg <= wr_data;
+          wr_be_reg   <= wr_be;
+          rd_en_reg   <= rd_en;
+          rd_addr_reg <= rd_addr;
+        end
+
+        assign mem_wr_en   = wr_en_reg;
+        assign mem_wr_addr = wr_addr_reg;
+        assign mem_wr_data = wr_data_reg;
+        assign mem_wr_be   = wr_be_reg;
+        assign mem_rd_en   = rd_en_reg;
+        assign mem_rd_addr = rd_addr_reg;
+      end else begin : g_in_wire
+        assign mem_wr_en   = wr_en;
+        assign mem_wr_addr = wr_addr;
+        assign mem_wr_data = wr_data;
+        assign mem_wr_be   = wr_be;
+        assign mem_rd_en   = rd_en;
+        assign mem_rd_addr = rd_addr;
+      end
 
       // Write the enabled bytes
       always @(posedge clk) begin
-        if (wr_en) begin
+        if (mem_wr_en) begin
           for (b = 0; b < WIDTH / 8; b = b + 1) begin
-            if (wr_be[b]) mem[wr_addr][b*8+:8] <= wr_data[b*8+:8];
+            if (mem_wr_be[b]) mem[mem_wr_addr][b*8+:8] <= mem_wr_data[b*8+:8];
           end
         end
       end
 
       // Read returns the old word when the write hits the same address
       always @(posedge clk) begin
-        if (rd_en) rd_data_reg <= mem[rd_addr];
+        if (mem_rd_en) rd_data_reg <= mem[mem_rd_addr];
       end
 
       assign rd_data = rd_data_reg;

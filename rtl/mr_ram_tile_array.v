@@ -2,7 +2,8 @@
 module mr_ram_tile_array #(
     parameter integer WIDTH  = 32,
     parameter integer DEPTH  = 256,
-    parameter integer ADDR_W = 8
+    parameter integer ADDR_W = 8,
+    parameter integer IN_REG = 0
 ) (
     input wire clk,
 
@@ -69,23 +70,109 @@ module mr_ram_tile_array #(
 
   // Enable only the addressed row of tiles
   generate
-    for (tile = 0; tile < ROW_TILES; tile = tile + 1) begin : g_tile
+    for (tile = 0; tile < ROW_TILES; tile = tile + 1) begin : g_tile_en
       assign tile_wr_en[tile] = wr_en && (wr_tile == tile);
       assign tile_rd_en[tile] = rd_en && (rd_tile == tile);
+    end
+  endgenerate
 
+  // Group the macros for their copies of the address and enable registers
+  localparam integer COPY_MACROS = 4;
+  localparam integer COPIES = (ROW_TILES * COLS + COPY_MACROS - 1) / COPY_MACROS;
+
+  wire [             ROW_W-1:0] pin_wr_data;
+  wire [             ROW_W-1:0] pin_wr_mask;
+  wire [  COPIES*ROW_TILES-1:0] pin_wr_en;
+  wire [COPIES*TILE_ADDR_W-1:0] pin_wr_addr;
+  wire [  COPIES*ROW_TILES-1:0] pin_rd_en;
+  wire [COPIES*TILE_ADDR_W-1:0] pin_rd_addr;
+  wire                          sel_rd_en;
+  wire [             SEL_W-1:0] sel_rd_tile;
+  wire [            LANE_W-1:0] sel_rd_lane;
+
+  genvar copy;
+
+  generate
+    if (IN_REG != 0) begin : g_in_reg
+      reg [ROW_W-1:0] wr_data_reg;
+      reg [ROW_W-1:0] wr_mask_reg;
+      reg rd_en_in_reg;
+      reg [SEL_W-1:0] rd_tile_in_reg;
+      reg [LANE_W-1:0] rd_lane_in_reg;
+
+      // Register the data, the mask and the read selects once. The enables
+      // follow the user's reset one cycle late and the tiles hold no reset
+      // state, so they take no reset.
+      always @(posedge clk) begin
+        wr_data_reg <= row_data;
+        wr_mask_reg <= row_mask;
+        rd_en_in_reg <= rd_en;
+        rd_tile_in_reg <= rd_tile[SEL_W-1:0];
+        rd_lane_in_reg <= rd_lane;
+      end
+
+      assign pin_wr_data = wr_data_reg;
+      assign pin_wr_mask = wr_mask_reg;
+      assign sel_rd_en   = rd_en_in_reg;
+      assign sel_rd_tile = rd_tile_in_reg;
+      assign sel_rd_lane = rd_lane_in_reg;
+
+      // Copy the addresses and enables for every group of macros. The copies
+      // are equal, so they are kept apart from each other in synthesis, which
+      // would otherwise merge them back into one register of high fan-out.
+      for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+        reg [  ROW_TILES-1:0] wr_en_reg;
+        reg [TILE_ADDR_W-1:0] wr_addr_reg;
+        reg [  ROW_TILES-1:0] rd_en_reg;
+        reg [TILE_ADDR_W-1:0] rd_addr_reg;
+
+        (* keep *)
+        always @(posedge clk) begin
+          wr_en_reg   <= tile_wr_en;
+          wr_addr_reg <= wr_row[TILE_ADDR_W-1:0];
+          rd_en_reg   <= tile_rd_en;
+          rd_addr_reg <= rd_row[TILE_ADDR_W-1:0];
+        end
+
+        assign pin_wr_en[copy*ROW_TILES+:ROW_TILES] = wr_en_reg;
+        assign pin_wr_addr[copy*TILE_ADDR_W+:TILE_ADDR_W] = wr_addr_reg;
+        assign pin_rd_en[copy*ROW_TILES+:ROW_TILES] = rd_en_reg;
+        assign pin_rd_addr[copy*TILE_ADDR_W+:TILE_ADDR_W] = rd_addr_reg;
+      end
+    end else begin : g_in_wire
+      assign pin_wr_data = row_data;
+      assign pin_wr_mask = row_mask;
+      assign sel_rd_en   = rd_en;
+      assign sel_rd_tile = rd_tile[SEL_W-1:0];
+      assign sel_rd_lane = rd_lane;
+
+      for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+        assign pin_wr_en[copy*ROW_TILES+:ROW_TILES] = tile_wr_en;
+        assign pin_wr_addr[copy*TILE_ADDR_W+:TILE_ADDR_W] = wr_row[TILE_ADDR_W-1:0];
+        assign pin_rd_en[copy*ROW_TILES+:ROW_TILES] = tile_rd_en;
+        assign pin_rd_addr[copy*TILE_ADDR_W+:TILE_ADDR_W] = rd_row[TILE_ADDR_W-1:0];
+      end
+    end
+  endgenerate
+
+  // Place the tiles, each on the pins of its group
+  generate
+    for (tile = 0; tile < ROW_TILES; tile = tile + 1) begin : g_tile
       for (col = 0; col < COLS; col = col + 1) begin : g_col
+        localparam integer COPY = (tile * COLS + col) / COPY_MACROS;
+
         mr_ram_tile_macro #(
             .TILE_DEPTH(TILE_DEPTH),
             .TILE_ADDR_W(TILE_ADDR_W),
             .TILE_W(TILE_W)
         ) u_tile (
             .clk(clk),
-            .wr_en(tile_wr_en[tile]),
-            .wr_addr(wr_row[TILE_ADDR_W-1:0]),
-            .wr_data(row_data[col*TILE_W+:TILE_W]),
-            .wr_mask(row_mask[col*TILE_W+:TILE_W]),
-            .rd_en(tile_rd_en[tile]),
-            .rd_addr(rd_row[TILE_ADDR_W-1:0]),
+            .wr_en(pin_wr_en[COPY*ROW_TILES+tile]),
+            .wr_addr(pin_wr_addr[COPY*TILE_ADDR_W+:TILE_ADDR_W]),
+            .wr_data(pin_wr_data[col*TILE_W+:TILE_W]),
+            .wr_mask(pin_wr_mask[col*TILE_W+:TILE_W]),
+            .rd_en(pin_rd_en[COPY*ROW_TILES+tile]),
+            .rd_addr(pin_rd_addr[COPY*TILE_ADDR_W+:TILE_ADDR_W]),
             .rd_data(tile_rd_data[tile*ROW_W+col*TILE_W+:TILE_W])
         );
       end
@@ -97,9 +184,9 @@ module mr_ram_tile_array #(
   reg [LANE_W-1:0] rd_lane_reg;
 
   always @(posedge clk) begin
-    if (rd_en) begin
-      rd_tile_reg <= rd_tile[SEL_W-1:0];
-      rd_lane_reg <= rd_lane;
+    if (sel_rd_en) begin
+      rd_tile_reg <= sel_rd_tile;
+      rd_lane_reg <= sel_rd_lane;
     end
   end
 

@@ -330,29 +330,38 @@ module mr_rx_deliver #(
   assign m_resp_records = out_records_reg;
   assign m_resp_bytes = out_bytes_reg;
 
-  // Read body rows into a small FIFO
+  // Read body rows into a small FIFO. The buffer registers its inputs, so a
+  // row arrives two cycles after its read.
   localparam integer BF_W = DATA_W + 2;
 
-  reg                rd_pending_reg;
-  reg                rd_last_reg;
-  reg                rd_resp_reg;
+  reg rd_issued_reg;
+  reg rd_issued_last_reg;
+  reg rd_issued_resp_reg;
+  reg rd_pending_reg;
+  reg rd_last_reg;
+  reg rd_resp_reg;
   wire [BF_ADDR_W:0] bf_count;
-  wire               bf_ready;
-  wire               bf_valid;
-  wire [   BF_W-1:0] bf_data;
-  wire               bf_pop;
+  wire bf_ready;
+  wire bf_valid;
+  wire [BF_W-1:0] bf_data;
+  wire bf_pop;
 
-  assign buf_rd_en = !reader_idle &&
-      (({{(BF_ADDR_W) {1'b0}}, rd_pending_reg} + bf_count) < BF_DEPTH_B);
+  wire [BF_ADDR_W:0] rd_inflight = {{BF_ADDR_W{1'b0}}, rd_issued_reg} +
+      {{BF_ADDR_W{1'b0}}, rd_pending_reg};
+  assign buf_rd_en = !reader_idle && ((rd_inflight + bf_count) < BF_DEPTH_B);
 
   always @(posedge clk) begin
     if (rst) begin
+      rd_issued_reg  <= 1'b0;
       rd_pending_reg <= 1'b0;
     end else begin
-      rd_pending_reg <= buf_rd_en;
+      rd_issued_reg  <= buf_rd_en;
+      rd_pending_reg <= rd_issued_reg;
     end
-    rd_last_reg <= (rows_left_reg == {{(BEAT_W - 1) {1'b0}}, 1'b1});
-    rd_resp_reg <= rows_resp_reg;
+    rd_issued_last_reg <= (rows_left_reg == {{(BEAT_W - 1) {1'b0}}, 1'b1});
+    rd_issued_resp_reg <= rows_resp_reg;
+    rd_last_reg <= rd_issued_last_reg;
+    rd_resp_reg <= rd_issued_resp_reg;
   end
 
   mr_fifo #(
@@ -415,8 +424,8 @@ module mr_rx_deliver #(
 
   assign cnt_inc = cls_cnt;
   assign commit_count = cf_count;
-  assign idle = !cf_valid && !pf_valid && !out_valid_reg && reader_idle && !rd_pending_reg &&
-      !bf_valid;
+  assign idle = !cf_valid && !pf_valid && !out_valid_reg && reader_idle && !rd_issued_reg &&
+      !rd_pending_reg && !bf_valid;
 
   // Mark FIFO status unused
   wire unused_bits = ^{cls_res_ready, rchk_res_ready, cls_res_count, rchk_res_count, pf_count,

@@ -581,7 +581,8 @@ module mr_rx_parser #(
   mr_ram_1r1w #(
       .WIDTH (DATA_W),
       .DEPTH (ROWS),
-      .ADDR_W(ROW_W)
+      .ADDR_W(ROW_W),
+      .IN_REG(1)
   ) u_buf (
       .clk(clk),
       .wr_en(d4_valid_reg),

@@ -109,9 +109,13 @@ module mr_tx_out #(
   wire head_down = !peer_up[peer_reg[head_reg]];
   wire head_now = (epoch_reg[head_reg] == epoch_cur);
 
-  // Body reads
+  // Body reads. The banks register their inputs, so a row arrives two
+  // cycles after its read, in rd_d_*.
   reg [ROW_W-1:0] row_reg;
   reg [7:0] rows_left_reg;
+  reg rd_q_valid;
+  reg rd_q_bank;
+  reg rd_q_last;
   reg rd_d_valid;
   reg rd_d_bank;
   reg rd_d_last;
@@ -120,7 +124,9 @@ module mr_tx_out #(
   wire [DATA_W-1:0] bank_data0;
   wire [DATA_W-1:0] bank_data1;
 
-  wire body_room = ({1'b0, body_count} + {{BODY_ADDR_W{1'b0}}, rd_d_valid}) < (1 << BODY_ADDR_W);
+  wire [BODY_ADDR_W:0] body_inflight = {{BODY_ADDR_W{1'b0}}, rd_q_valid} +
+      {{BODY_ADDR_W{1'b0}}, rd_d_valid};
+  wire body_room = ({1'b0, body_count} + {1'b0, body_inflight}) < (1 << BODY_ADDR_W);
   wire body_read = (state_reg == S_BODY) && body_room;
   wire body_end = body_read && (rows_left_reg == 8'd1);
   // The info read holds the head entry unless the head moved or the entry was
@@ -219,7 +225,8 @@ module mr_tx_out #(
   mr_ram_1r1w_be #(
       .WIDTH (DATA_W),
       .DEPTH (1 << BANK_AW),
-      .ADDR_W(BANK_AW)
+      .ADDR_W(BANK_AW),
+      .IN_REG(1)
   ) u_bank0 (
       .clk(clk),
       .wr_en(fetch_wr_en[0] || build_wr_en[0]),
@@ -234,7 +241,8 @@ module mr_tx_out #(
   mr_ram_1r1w_be #(
       .WIDTH (DATA_W),
       .DEPTH (1 << BANK_AW),
-      .ADDR_W(BANK_AW)
+      .ADDR_W(BANK_AW),
+      .IN_REG(1)
   ) u_bank1 (
       .clk(clk),
       .wr_en(fetch_wr_en[1] || build_wr_en[1]),
@@ -248,12 +256,16 @@ module mr_tx_out #(
 
   always @(posedge clk) begin
     if (rst) begin
+      rd_q_valid <= 1'b0;
       rd_d_valid <= 1'b0;
     end else begin
-      rd_d_valid <= body_read;
+      rd_q_valid <= body_read;
+      rd_d_valid <= rd_q_valid;
     end
-    rd_d_bank <= row_reg[0];
-    rd_d_last <= body_end;
+    rd_q_bank <= row_reg[0];
+    rd_q_last <= body_end;
+    rd_d_bank <= rd_q_bank;
+    rd_d_last <= rd_q_last;
   end
 
   // Pass a row straight from the bank while the body queue is empty

@@ -53,11 +53,16 @@ module mr_wqe_store #(
   wire [    SLOT_W-1:0] rd1_slot = s_rd1_slot & ring_mask;
   wire [    SLOT_W-1:0] wr_slot = img_wr_slot & ring_mask;
 
-  // Read pipeline, rvalid two cycles after the request
+  // Read pipeline, rvalid three cycles after the request: the banks register
+  // their inputs, then read, then the rotated blocks are registered
   reg                   rd0_stage1_reg;
   reg                   rd1_stage1_reg;
+  reg                   rd0_stage2_reg;
+  reg                   rd1_stage2_reg;
   reg  [    BANK_W-1:0] rd0_bank_reg;
   reg  [    BANK_W-1:0] rd1_bank_reg;
+  reg  [    BANK_W-1:0] rd0_bank2_reg;
+  reg  [    BANK_W-1:0] rd1_bank2_reg;
   reg                   rd0_valid_reg;
   reg                   rd1_valid_reg;
   reg  [        1023:0] rd0_data_reg;
@@ -92,7 +97,8 @@ module mr_wqe_store #(
       mr_ram_1r1w #(
           .WIDTH (MR_BLOCK_W),
           .DEPTH (ROWS),
-          .ADDR_W(ROW_W)
+          .ADDR_W(ROW_W),
+          .IN_REG(1)
       ) u_bank (
           .clk(clk),
           .wr_en(wr_en),
@@ -112,7 +118,7 @@ module mr_wqe_store #(
 
   always @(*) begin
     for (k = 0; k < WQE_BLOCKS; k = k + 1) begin
-      rd0_bank = rd0_bank_reg + k[BANK_W-1:0];
+      rd0_bank = rd0_bank2_reg + k[BANK_W-1:0];
       rd0_rotated[k*MR_BLOCK_W+:MR_BLOCK_W] = bank_rd_data[rd0_bank];
     end
   end
@@ -120,21 +126,27 @@ module mr_wqe_store #(
   always @(posedge clk) begin
     if (rd0_accept) rd0_bank_reg <= rd0_slot[BANK_W-1:0];
     if (rd1_accept) rd1_bank_reg <= rd1_slot[BANK_W-1:0];
-    if (rd0_stage1_reg) rd0_data_reg <= rd0_rotated;
-    if (rd1_stage1_reg) rd1_data_reg <= bank_rd_data[rd1_bank_reg];
+    rd0_bank2_reg <= rd0_bank_reg;
+    rd1_bank2_reg <= rd1_bank_reg;
+    if (rd0_stage2_reg) rd0_data_reg <= rd0_rotated;
+    if (rd1_stage2_reg) rd1_data_reg <= bank_rd_data[rd1_bank2_reg];
   end
 
   always @(posedge clk) begin
     if (rst) begin
       rd0_stage1_reg <= 1'b0;
       rd1_stage1_reg <= 1'b0;
+      rd0_stage2_reg <= 1'b0;
+      rd1_stage2_reg <= 1'b0;
       rd0_valid_reg  <= 1'b0;
       rd1_valid_reg  <= 1'b0;
     end else begin
       rd0_stage1_reg <= rd0_accept;
       rd1_stage1_reg <= rd1_accept;
-      rd0_valid_reg  <= rd0_stage1_reg;
-      rd1_valid_reg  <= rd1_stage1_reg;
+      rd0_stage2_reg <= rd0_stage1_reg;
+      rd1_stage2_reg <= rd1_stage1_reg;
+      rd0_valid_reg  <= rd0_stage2_reg;
+      rd1_valid_reg  <= rd1_stage2_reg;
     end
   end
 
