@@ -10,14 +10,14 @@ module mr_wqe_store_chk (
     input logic rd1_rvalid
 );
 
-  // Data exactly two cycles after an accepted read
+  // Data exactly three cycles after a read accepted out of reset
   a_rd0_latency :
   assert property (@(posedge clk) disable iff (rst) rd0_rvalid == $past(
-      s_rd0_valid && s_rd0_ready, 2
+      s_rd0_valid && s_rd0_ready && !rst, 3
   ));
   a_rd1_latency :
   assert property (@(posedge clk) disable iff (rst) rd1_rvalid == $past(
-      s_rd1_valid && s_rd1_ready, 2
+      s_rd1_valid && s_rd1_ready && !rst, 3
   ));
 
   // Port 1 is never refused

@@ -56,6 +56,13 @@ module tb_fifo;
       .count(count_ram)
   );
 
+  // Count pops of the RAM form for the rate check
+  integer ram_pops = 0;
+
+  always @(posedge clk) begin
+    if (!rst && m_valid_ram && m_ready) ram_pops <= ram_pops + 1;
+  end
+
   // Model queue
   logic [WIDTH-1:0] model[$];
 
@@ -105,7 +112,30 @@ module tb_fifo;
         m_ready = ($urandom % 4) < ((phase + 1) % 4) + 1;
       end
     end
-    @(negedge clk);
+    // Part-fill through the RAM, then push and pop every cycle
+    begin
+      integer start_pops;
+      $display("fifo: rate phase");
+      @(negedge clk);
+      s_valid = 1;
+      m_ready = 0;
+      repeat (DEPTH / 2) begin
+        s_data = {$urandom, $urandom};
+        @(negedge clk);
+      end
+      m_ready = 1;
+      @(negedge clk);
+      start_pops = ram_pops;
+      for (n = 0; n < 1000; n = n + 1) begin
+        s_data = {$urandom, $urandom};
+        @(negedge clk);
+      end
+      checks = checks + 1;
+      if (ram_pops - start_pops != 1000) begin
+        $error("RAM FIFO gave %0d words in 1000 cycles at full rate", ram_pops - start_pops);
+        errors = errors + 1;
+      end
+    end
     s_valid = 0;
     m_ready = 1;
     repeat (40) @(posedge clk);

@@ -4,7 +4,8 @@ module tb_ram_pair #(
     parameter int DEPTH   = 1024,
     parameter int ADDR_W  = 10,
     parameter bit BYTE_EN = 0,
-    parameter int CYCLES  = 4000
+    parameter int CYCLES  = 4000,
+    parameter int IN_REG  = 0
 ) (
     input  logic        clk,
     output logic        done,
@@ -23,10 +24,39 @@ module tb_ram_pair #(
   logic [ADDR_W-1:0] rd_addr;
   logic [ WIDTH-1:0] ref_rd_data;
   logic [ WIDTH-1:0] dut_rd_data;
+  logic [ WIDTH-1:0] opt_rd_data;
+  logic              ref_wr_en;
+  logic [ADDR_W-1:0] ref_wr_addr;
+  logic [ WIDTH-1:0] ref_wr_data;
+  logic [  BE_W-1:0] ref_wr_be;
+  logic              ref_rd_en;
+  logic [ADDR_W-1:0] ref_rd_addr;
   logic              read_done;
   logic              filled;
 
-  // Same wrapper twice, once held to flops
+  // The reference is the plain flop RAM. With input registers under test it
+  // sees every request one cycle late, which is the latency the option adds.
+  generate
+    if (IN_REG != 0) begin : g_ref_late
+      always @(posedge clk) begin
+        ref_wr_en   <= wr_en;
+        ref_wr_addr <= wr_addr;
+        ref_wr_data <= wr_data;
+        ref_wr_be   <= wr_be;
+        ref_rd_en   <= rd_en;
+        ref_rd_addr <= rd_addr;
+      end
+    end else begin : g_ref_now
+      assign ref_wr_en   = wr_en;
+      assign ref_wr_addr = wr_addr;
+      assign ref_wr_data = wr_data;
+      assign ref_wr_be   = wr_be;
+      assign ref_rd_en   = rd_en;
+      assign ref_rd_addr = rd_addr;
+    end
+  endgenerate
+
+  // Same wrapper three times: plain flops, flops with the option, and tiles
   generate
     if (BYTE_EN) begin : g_be
       mr_ram_1r1w_be #(
@@ -36,19 +66,37 @@ module tb_ram_pair #(
           .FLOP_MAX_BITS(FLOPS_ONLY)
       ) u_ref (
           .clk(clk),
+          .wr_en(ref_wr_en),
+          .wr_addr(ref_wr_addr),
+          .wr_data(ref_wr_data),
+          .wr_be(ref_wr_be),
+          .rd_en(ref_rd_en),
+          .rd_addr(ref_rd_addr),
+          .rd_data(ref_rd_data)
+      );
+
+      mr_ram_1r1w_be #(
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH),
+          .ADDR_W(ADDR_W),
+          .FLOP_MAX_BITS(FLOPS_ONLY),
+          .IN_REG(IN_REG)
+      ) u_opt (
+          .clk(clk),
           .wr_en(wr_en),
           .wr_addr(wr_addr),
           .wr_data(wr_data),
           .wr_be(wr_be),
           .rd_en(rd_en),
           .rd_addr(rd_addr),
-          .rd_data(ref_rd_data)
+          .rd_data(opt_rd_data)
       );
 
       mr_ram_1r1w_be #(
           .WIDTH (WIDTH),
           .DEPTH (DEPTH),
-          .ADDR_W(ADDR_W)
+          .ADDR_W(ADDR_W),
+          .IN_REG(IN_REG)
       ) u_dut (
           .clk(clk),
           .wr_en(wr_en),
@@ -67,18 +115,35 @@ module tb_ram_pair #(
           .FLOP_MAX_BITS(FLOPS_ONLY)
       ) u_ref (
           .clk(clk),
+          .wr_en(ref_wr_en),
+          .wr_addr(ref_wr_addr),
+          .wr_data(ref_wr_data),
+          .rd_en(ref_rd_en),
+          .rd_addr(ref_rd_addr),
+          .rd_data(ref_rd_data)
+      );
+
+      mr_ram_1r1w #(
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH),
+          .ADDR_W(ADDR_W),
+          .FLOP_MAX_BITS(FLOPS_ONLY),
+          .IN_REG(IN_REG)
+      ) u_opt (
+          .clk(clk),
           .wr_en(wr_en),
           .wr_addr(wr_addr),
           .wr_data(wr_data),
           .rd_en(rd_en),
           .rd_addr(rd_addr),
-          .rd_data(ref_rd_data)
+          .rd_data(opt_rd_data)
       );
 
       mr_ram_1r1w #(
           .WIDTH (WIDTH),
           .DEPTH (DEPTH),
-          .ADDR_W(ADDR_W)
+          .ADDR_W(ADDR_W),
+          .IN_REG(IN_REG)
       ) u_dut (
           .clk(clk),
           .wr_en(wr_en),
@@ -144,7 +209,7 @@ module tb_ram_pair #(
     @(negedge clk);
     wr_en = 0;
     rd_en = 0;
-    repeat (2) @(negedge clk);
+    repeat (3) @(negedge clk);
     done = 1;
   end
 
@@ -155,11 +220,24 @@ module tb_ram_pair #(
     read_done = 0;
     forever begin
       @(posedge clk);
-      read_done = rd_en;
+      read_done = ref_rd_en;
       @(negedge clk);
       if (read_done) begin
         checks++;
-        if (dut_rd_data !== ref_rd_data) begin
+        if (opt_rd_data !== ref_rd_data) begin
+          errors++;
+          if (errors <= 5)
+            $display(
+                "ram_tiles: %0dx%0d be=%0d in_reg=%0d flop option mismatch at %0t: %h flops %h",
+                WIDTH,
+                DEPTH,
+                BYTE_EN,
+                IN_REG,
+                $time,
+                opt_rd_data,
+                ref_rd_data
+            );
+        end else if (dut_rd_data !== ref_rd_data) begin
           errors++;
           if (errors <= 5)
             $display(

@@ -1,7 +1,7 @@
 // RAM tile mapping testbench
 module tb_ram_tiles;
 
-  localparam int CONFIGS = 13;
+  localparam int CONFIGS = 17;
 
   logic clk = 0;
   logic [CONFIGS-1:0] done;
@@ -143,6 +143,53 @@ module tb_ram_tiles;
       .done(done[12]),
       .errors(errors[12]),
       .checks(checks[12])
+  );
+
+  // Input registers on the wide arrays, and on a folded odd shape
+  tb_ram_pair #(
+      .WIDTH (512),
+      .DEPTH (256),
+      .ADDR_W(8),
+      .IN_REG(1)
+  ) u_w512_in_reg (
+      .clk(clk),
+      .done(done[13]),
+      .errors(errors[13]),
+      .checks(checks[13])
+  );
+  tb_ram_pair #(
+      .WIDTH  (512),
+      .DEPTH  (128),
+      .ADDR_W (7),
+      .BYTE_EN(1),
+      .IN_REG (1)
+  ) u_be512_in_reg (
+      .clk(clk),
+      .done(done[14]),
+      .errors(errors[14]),
+      .checks(checks[14])
+  );
+  tb_ram_pair #(
+      .WIDTH (256),
+      .DEPTH (128),
+      .ADDR_W(7),
+      .IN_REG(1)
+  ) u_w256_in_reg (
+      .clk(clk),
+      .done(done[15]),
+      .errors(errors[15]),
+      .checks(checks[15])
+  );
+  tb_ram_pair #(
+      .WIDTH (20),
+      .DEPTH (300),
+      .ADDR_W(9),
+      .IN_REG(1)
+  ) u_w20_in_reg (
+      .clk(clk),
+      .done(done[16]),
+      .errors(errors[16]),
+      .checks(checks[16])
   );
 
   initial begin

@@ -7,6 +7,8 @@ module tb_sq_fetch #(
 );
 
   localparam int BPB = DATA_W / 256;
+  // Image read latency in cycles
+  localparam int IMG_LATENCY = 3;
   int WATCHDOG_CYCLES = 2_000_000;
   localparam longint RING_BASE = 64'h0000_0001_FFFF_C000;
 
@@ -307,12 +309,12 @@ module tb_sq_fetch #(
         rd0_pend_count_q.push_back(rd0_req_q.pop_front());
         rd0_pend_blocks_q.push_back(rd0_req_blocks_q.pop_front());
         rd0_pend_index_q.push_back(rd0_req_index_q.pop_front());
-        rd0_pend_due_q.push_back(cycle + 2);
+        rd0_pend_due_q.push_back(cycle + IMG_LATENCY);
       end
       if (rd1_valid && rd1_ready) begin
         rd1_pend_count_q.push_back(rd1_req_q.pop_front());
         rd1_pend_index_q.push_back(rd1_req_index_q.pop_front());
-        rd1_pend_due_q.push_back(cycle + 2);
+        rd1_pend_due_q.push_back(cycle + IMG_LATENCY);
       end
 
       // Check returned data on its exact cycle
