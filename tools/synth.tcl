@@ -42,6 +42,10 @@ set_dont_use $env(SYN_DONT_USE)
 set_design_rules -same_polarity
 set_memory_limit $env(SYN_MEM_MAX_BITS)
 
+# Keep every module for the count by unit, with logic still optimised across
+# the module borders
+set_keep_hierarchy -all -across
+
 # Design
 set rtl_args [list -top $top]
 foreach dir [lsort -unique $include_dirs] {
@@ -56,7 +60,7 @@ read_sdc $sdc_file
 
 # Build and write
 synthesize
-write_netlist $out_dir/$top.v
+write_netlist -flat -paths $out_dir/$top.v
 
 # Reports
 puts "synth: results"

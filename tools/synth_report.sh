@@ -69,5 +69,35 @@ awk '
   END {if (path != "") printf "  %9s %3d  %s\n", slack, cells, path}
 ' "$log"
 
+# Cells and macros by unit: the instances below the engine and each lane
+netlist="${log%.log}.v"
+if [ ! -s "$netlist" ]; then
+  fail "no netlist $netlist for the count by unit"
+else
+  echo "synth: cells and macros by unit (cells, share, macros, unit)"
+  awk -v macros="$*" '
+    BEGIN {n = split(macros, m, " "); for (i = 1; i <= n; i++) is_macro[m[i]] = 1}
+    /^  [A-Za-z0-9_]+ [^ (]+ +\(/ {
+      name = $2; sub(/^\\/, "", name)
+      unit = ""
+      if (match(name, /^u_engine\./)) {unit = "engine"; name = substr(name, RLENGTH + 1)}
+      if (match(name, /^g_lane\[[0-9]+\]\.u_lane\./)) {
+        unit = "lane " substr(name, 8, index(name, "]") - 8); name = substr(name, RLENGTH + 1)
+      }
+      dot = index(name, ".")
+      if (dot > 0) unit = (unit == "" ? "" : unit " ") substr(name, 1, dot - 1)
+      else unit = (unit == "" ? "top" : unit) " own logic"
+      cells[unit]++; total++
+      if ($1 in is_macro) macro_count[unit]++
+    }
+    END {
+      for (u in cells) printf "  %8d %5.1f%% %4d  %s\n", cells[u], 100 * cells[u] / total, macro_count[u], u
+    }
+  ' "$netlist" | sort -k1,1nr | tee "${log%.log}.units"
+  awk '$2 + 0 > 25 {$1 = $2 = $3 = ""; sub(/^ +/, ""); print "synth: " $0 " holds more than a quarter of the cells"}' \
+    "${log%.log}.units"
+  [ -s "${log%.log}.units" ] || fail "no cells counted by unit"
+fi
+
 grep -m1 "^synth: run time" "$log"
 exit $status
