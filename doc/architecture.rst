@@ -102,7 +102,7 @@ of consecutive blocks writes disjoint banks and a WQE of four blocks reads in
 one access. Read port 0 returns the four blocks from the slot, block k of the
 WQE in ``rd0_rdata[k*256 +: 256]``, with slots taken modulo the ring size.
 Port 1 returns the header block only. Each port accepts one read a cycle when
-ready, and ``rdN_rvalid`` rises exactly two cycles after the accepted
+ready, and ``rdN_rvalid`` rises exactly three cycles after the accepted
 request, in request order. Port 1 has priority when both want the same bank.
 
 Decoder (``mr_wqe_decode``)
@@ -334,18 +334,19 @@ Cycle  Step
 0      the register file takes SQ_TAIL, and the fetcher sees it at once
 4      the fetcher issues the ring read
 120    the last ring beat returns and is written to the WQE image
-132    the payload read is issued
-248    the last payload beat returns
-254    the first TX beat (the header) is sent
+133    the payload read is issued
+249    the last payload beat returns
+256    the first TX beat (the header) is sent
 =====  ================================================================
 
-Between cycles 120 and 132, the header passes the fetcher's queue (bypassed
+Between cycles 120 and 133, the header passes the fetcher's queue (bypassed
 while empty), the one-stage decoder and the issue window, the queue marks the
 peer non-empty from its append FIFO, the scheduler picks the peer, formation
-pops the slot, the WQE image is read in two cycles and the payload read is
-issued from the image data. Between cycles 248 and 254 the data is realigned
-into the payload buffer, the frame is offered, and the TX arbiter builds the
-header with its checksum.
+pops the slot, the WQE image is read in three cycles and the payload read is
+issued from the image data. Between cycles 249 and 256 the data is realigned
+into the payload buffer, the frame is offered, its first row is read from
+the buffer in two cycles, and the TX arbiter builds the header with its
+checksum.
 
 On the way back, the last beat of the ACK commits the frame in the RX parser,
 whose ACK fields reach reliability in the handshake cycle. The ACK engine
@@ -362,10 +363,41 @@ RAMs
 ----
 
 Every array sits behind ``mr_ram_1r1w`` or ``mr_ram_1r1w_be`` (registered
-read, one cycle) or ``mr_fifo``. A FIFO of more than 4,096 bits keeps its
-entries in an ``mr_ram_1r1w`` and prefetches its head into a two-entry output
-queue. In synthesis, arrays over 4,096 bits are built from the ASAP7
-register-file macros (``fakeregfile_128x64`` and ``fakeregfile_64x64``,
-which have separate read and write ports and a write mask) by
-``mr_ram_tile_array``. The single-port fakeram macros cannot serve a 1R1W
-array.
+read, one cycle) or ``mr_fifo``. In synthesis, arrays over 4,096 bits are
+built from the ASAP7 register-file macros (``fakeregfile_128x64`` and
+``fakeregfile_64x64``, which have separate read and write ports and a write
+mask) by ``mr_ram_tile_array``. The single-port fakeram macros cannot serve a
+1R1W array.
+
+A wide array spreads over many macros, and one register driving all their
+address pins cannot meet the clock. The wrappers therefore take ``IN_REG``:
+when it is 1, the address, data, mask and enable of both ports are
+registered inside the wrapper, so every write and every read lands one cycle
+later and read data returns two cycles after the request. The tiles keep one
+copy of the address and enable registers for every four macros, so no
+register drives the pins of more than four. Because both ports move by the same cycle, a read and a write
+keep the order they had at the wrapper's pins, and the flop model gives the
+same latency as the tiles. The arrays below use it.
+
+=======================  =========  ========  =============================
+Array                    Shape      Macros    Reader
+=======================  =========  ========  =============================
+RX frame buffer          256 x 512  16        ``mr_rx_deliver``, two-stage
+                                              read pipe
+Payload banks (two)      128 x 512  8 each    ``mr_tx_out``, two-stage read
+                                              pipe
+WQE image banks (four)   256 x 256  8 each    ``mr_wqe_store``, data three
+                                              cycles after the request
+=======================  =========  ========  =============================
+
+A FIFO of more than 4,096 bits keeps its entries in an ``mr_ram_1r1w`` and
+prefetches them into a three-entry output queue, whose head is the output
+register. The fetch is decided from the queue level and the fetch in
+flight, never from ``m_ready``, so a consumer's ready reaches no RAM pin.
+Three entries cover the word in flight, so the FIFO passes one word a cycle.
+A push into an empty FIFO goes straight to the queue. ``m_valid`` is high
+whenever the FIFO holds a word, as in the flop FIFO.
+
+The image queue of the TX build (four words of 1,083 bits) would take 17
+macros for four rows. It is split into two FIFOs that move together, each
+under the limit, so it is built from flip-flops.
