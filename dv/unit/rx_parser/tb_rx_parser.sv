@@ -516,6 +516,14 @@ module tb_rx_parser;
 
   always @(posedge clk) if (!rst && !rx_tready) tready_low_cycles++;
 
+  // Drive the stream with blocking writes at the falling edge. Verilator can
+  // commit two non-blocking writes of one signal in one time step out of
+  // order when a waiting task makes them, which drops the first beat of a
+  // back-to-back frame.
+  task automatic falling_edge();
+    if (clk) @(negedge clk);
+  endtask
+
   task automatic send(frame_t fr);
     int nbeats = (fr.data.size() + BEAT - 1) / BEAT;
     if (fr.data.size() == 0) nbeats = 1;
@@ -523,22 +531,25 @@ module tb_rx_parser;
       while (gap_percent > 0 && $urandom_range(
           0, 99
       ) < gap_percent) begin
-        rx_tvalid <= 1'b0;
+        falling_edge();
+        rx_tvalid = 1'b0;
         @(posedge clk);
       end
+      falling_edge();
       for (int i = 0; i < BEAT; i++) begin
         int at = b * BEAT + i;
-        rx_tdata[8*i+:8] <= (at < fr.data.size()) ? fr.data[at] : $urandom_range(0, 255);
-        rx_tkeep[i] <= (at < fr.data.size());
+        rx_tdata[8*i+:8] = (at < fr.data.size()) ? fr.data[at] : $urandom_range(0, 255);
+        rx_tkeep[i] = (at < fr.data.size());
       end
-      rx_tvalid <= 1'b1;
-      rx_tlast  <= (b == nbeats - 1);
-      rx_tuser  <= (b == nbeats - 1) ? fr.fcs_bad : $urandom_range(0, 1);
+      rx_tvalid = 1'b1;
+      rx_tlast  = (b == nbeats - 1);
+      rx_tuser  = (b == nbeats - 1) ? fr.fcs_bad : $urandom_range(0, 1);
       @(posedge clk);
       while (!rx_tready) @(posedge clk);
     end
-    rx_tvalid <= 1'b0;
-    rx_tlast  <= 1'b0;
+    falling_edge();
+    rx_tvalid = 1'b0;
+    rx_tlast  = 1'b0;
   endtask
 
   task automatic push(frame_t fr);
