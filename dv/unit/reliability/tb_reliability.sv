@@ -325,6 +325,14 @@ module tb_reliability;
           "%s: bad ACKs %0d expected %0d", where, got_bad_ack, exp_bad_ack));
   endtask
 
+  // Drive the inputs with blocking writes at the falling edge. Verilator can
+  // commit two non-blocking writes of one signal in one time step out of
+  // order when a waiting task makes them, so a valid dropped at the end of
+  // one call and raised by the next would stay low.
+  task automatic falling_edge();
+    if (clk) @(negedge clk);
+  endtask
+
   // Frame from the packer
   task automatic send_frame(input int peer, input int count, input int records, input bit flush,
                             input bit peer_is_down = 0);
@@ -339,19 +347,19 @@ module tb_reliability;
     end
     slot_frame_count[head] = count;
     next_slot = (next_slot + count) % NUM_SLOTS;
-    s_frm_valid <= 1;
-    s_frm_peer <= peer[7:0];
-    s_frm_head_slot <= head[SLOT_W-1:0];
-    s_frm_count <= count[6:0];
-    s_frm_resp_records <= records[6:0];
-    s_frm_epoch <= 2'($urandom_range(0, 3));
-    s_frm_flush <= flush;
+    falling_edge();
+    s_frm_valid = 1;
+    s_frm_peer = peer[7:0];
+    s_frm_head_slot = head[SLOT_W-1:0];
+    s_frm_count = count[6:0];
+    s_frm_resp_records = records[6:0];
+    s_frm_epoch = 2'($urandom_range(0, 3));
+    s_frm_flush = flush;
     if (flush || peer_is_down) begin
       for (int k = 0; k < count; k++) slot_expect[(head+k)%NUM_SLOTS] = ST_PEER_DOWN;
     end
     @(posedge clk);
     while (!s_frm_ready) @(posedge clk);
-    s_frm_valid <= 0;
     if (flush || peer_is_down) begin
       exp_retired_epoch[s_frm_epoch] += count;
       exp_credit[peer] += records;
@@ -367,19 +375,21 @@ module tb_reliability;
       m_epoch[peer][index] = s_frm_epoch;
       m_next[peer] = m_next[peer] + 1;
     end
+    falling_edge();
+    s_frm_valid = 0;
   endtask
 
   // ACK fields from the parser, without waiting for the engine to finish
   task automatic issue_ack(input int peer, input logic [23:0] psn, input logic [63:0] sack);
     logic [23:0] d = psn - m_base[peer];
     logic [23:0] n = m_next[peer] - m_base[peer];
-    s_ack_valid <= 1;
-    s_ack_peer  <= peer[7:0];
-    s_ack_psn   <= psn;
-    s_ack_sack  <= sack;
+    falling_edge();
+    s_ack_valid = 1;
+    s_ack_peer  = peer[7:0];
+    s_ack_psn   = psn;
+    s_ack_sack  = sack;
     @(posedge clk);
     while (!s_ack_ready) @(posedge clk);
-    s_ack_valid <= 0;
     if (d > n) begin
       exp_bad_ack++;
     end else begin
@@ -395,6 +405,8 @@ module tb_reliability;
           model_retire(peer, q[7:0], ST_OK);
       end
     end
+    falling_edge();
+    s_ack_valid = 0;
   endtask
 
   task automatic send_ack(input int peer, input logic [23:0] psn, input logic [63:0] sack);
@@ -418,13 +430,15 @@ module tb_reliability;
     int dup0 = got_dup;
     int stray0 = got_stray;
     int index = psn[7:0];
-    s_rchk_valid <= 1;
-    s_rchk_peer  <= peer[7:0];
-    s_rchk_psn   <= psn;
+    falling_edge();
+    s_rchk_valid = 1;
+    s_rchk_peer  = peer[7:0];
+    s_rchk_psn   = psn;
     @(posedge clk);
     while (!s_rchk_ready) @(posedge clk);
-    s_rchk_valid <= 0;
-    while (!rchk_rvalid) @(posedge clk);
+    falling_edge();
+    s_rchk_valid = 0;
+    do @(posedge clk); while (!rchk_rvalid);
     check(rchk_ok == (exp_result == 0), $sformatf(
           "RESP check of %06x ok=%0d expected %0d", psn, rchk_ok, exp_result));
     @(posedge clk);
@@ -442,13 +456,15 @@ module tb_reliability;
 
   // RESP landed
   task automatic issue_land(input int peer, input logic [23:0] psn);
-    land_done_valid <= 1;
-    land_done_peer  <= peer[7:0];
-    land_done_psn   <= psn;
+    falling_edge();
+    land_done_valid = 1;
+    land_done_peer  = peer[7:0];
+    land_done_psn   = psn;
     @(posedge clk);
-    land_done_valid <= 0;
     if (m_state[peer][psn[7:0]] == M_ANSWERED && in_window(peer, psn))
       model_retire(peer, psn[7:0], ST_OK);
+    falling_edge();
+    land_done_valid = 0;
   endtask
 
   task automatic land(input int peer, input logic [23:0] psn);
@@ -458,10 +474,12 @@ module tb_reliability;
   endtask
 
   task automatic peer_down(input int peer);
-    peer_down_valid <= 1;
-    peer_down_index <= peer[7:0];
+    falling_edge();
+    peer_down_valid = 1;
+    peer_down_index = peer[7:0];
     @(posedge clk);
-    peer_down_valid <= 0;
+    falling_edge();
+    peer_down_valid = 0;
     for (logic [23:0] q = m_base[peer]; q != m_next[peer]; q++) begin
       if (m_state[peer][q[7:0]] == M_OPEN) model_retire(peer, q[7:0], ST_PEER_DOWN);
     end
@@ -474,10 +492,12 @@ module tb_reliability;
   task automatic peer_open(input int peer);
     for (int k = 0; k < 2000 && peer_answered_busy[peer]; k++) @(posedge clk);
     check(!peer_answered_busy[peer], $sformatf("peer %0d quiet before open", peer));
-    peer_open_valid <= 1;
-    peer_open_index <= peer[7:0];
+    falling_edge();
+    peer_open_valid = 1;
+    peer_open_index = peer[7:0];
     @(posedge clk);
-    peer_open_valid <= 0;
+    falling_edge();
+    peer_open_valid = 0;
     m_next[peer] = OPEN_PSN;
     m_base[peer] = OPEN_PSN;
     for (int i = 0; i < 256; i++) m_state[peer][i] = 0;
@@ -523,12 +543,14 @@ module tb_reliability;
     int exp_result = rchk_expect(peer, psn);
     if (exp_result == 0) m_state[peer][psn[7:0]] = M_ANSWERED;
     rchk_queue.push_back(exp_result);
-    s_rchk_valid <= 1;
-    s_rchk_peer  <= peer[7:0];
-    s_rchk_psn   <= psn;
+    falling_edge();
+    s_rchk_valid = 1;
+    s_rchk_peer  = peer[7:0];
+    s_rchk_psn   = psn;
     @(posedge clk);
     while (!s_rchk_ready) @(posedge clk);
-    s_rchk_valid <= 0;
+    falling_edge();
+    s_rchk_valid = 0;
   endtask
 
   task automatic watch_rchk();
@@ -675,10 +697,12 @@ module tb_reliability;
     $display("tb_reliability: open right after a down scan");
     for (int k = 0; k < 10; k++) send_frame(1, 1, 0, 0);
     settle();
-    peer_down_valid <= 1;
-    peer_down_index <= 8'd1;
+    falling_edge();
+    peer_down_valid = 1;
+    peer_down_index = 8'd1;
     @(posedge clk);
-    peer_down_valid <= 0;
+    falling_edge();
+    peer_down_valid = 0;
     for (logic [23:0] q = m_base[1]; q != m_next[1]; q++) model_retire(1, q[7:0], ST_PEER_DOWN);
     @(posedge clk);
     peer_open(1);
