@@ -167,10 +167,14 @@ module tb_resp_land;
   int max_outstanding_ids = 0;
 
   assign m_wr_awready = aw_accept;
+  // Count held bursts with a non-blocking write, so that the engine and this
+  // model see the same W ready at an edge
   int aw_held = 0;
-  assign m_wr_wready = w_accept && (aw_held != 0);
+  assign m_wr_wready = w_accept && (aw_held != 0 || (m_wr_awvalid && m_wr_awready));
 
   always @(posedge clk) begin
+    automatic bit burst_done;
+    burst_done = 0;
     if (m_wr_awvalid && m_wr_awready) begin
       automatic burst_t b;
       b.addr = m_wr_awaddr;
@@ -182,7 +186,6 @@ module tb_resp_land;
             "burst at %h of %0d beats crosses 4 KB", m_wr_awaddr, b.len));
       aw_queue.push_back(b);
       bursts++;
-      aw_held++;
     end
     if (m_wr_wvalid && m_wr_wready) begin
       automatic burst_t b = aw_queue[0];
@@ -204,12 +207,13 @@ module tb_resp_land;
         b_pending.push_back(r);
         cur_bytes.delete();
         void'(aw_queue.pop_front());
-        aw_held--;
+        burst_done = 1;
         w_beat <= 0;
       end else begin
         w_beat <= w_beat + 1;
       end
     end
+    aw_held <= aw_held + int'(m_wr_awvalid && m_wr_awready) - int'(burst_done);
   end
 
   // B responses, in order within an ID and random across IDs
@@ -298,6 +302,14 @@ module tb_resp_land;
     return n;
   endfunction
 
+  // Drive the RESP stream with blocking writes at the falling edge. Verilator
+  // can commit two non-blocking writes of one signal in one time step out of
+  // order when a waiting task makes them, which drops the beat that follows
+  // an accepted one.
+  task automatic falling_edge();
+    if (clk) @(negedge clk);
+  endtask
+
   // Build and send one RESP frame
   task automatic send_frame(input int records, input bit big);
     logic [7:0] body[$];
@@ -364,24 +376,28 @@ module tb_resp_land;
     frames.push_back(fr);
 
     // Descriptor, then the body beats
-    s_resp_valid <= 1;
-    s_resp_src <= fr.src;
-    s_resp_psn <= fr.psn;
-    s_resp_records <= 7'(nrec);
-    s_resp_bytes <= 13'(body.size());
+    falling_edge();
+    s_resp_valid = 1;
+    s_resp_src = fr.src;
+    s_resp_psn = fr.psn;
+    s_resp_records = 7'(nrec);
+    s_resp_bytes = 13'(body.size());
     @(posedge clk);
     while (!s_resp_ready) @(posedge clk);
-    s_resp_valid <= 0;
+    falling_edge();
+    s_resp_valid = 0;
     for (int b = 0; b < (body.size() + BEAT - 1) / BEAT; b++) begin
       logic [DATA_W-1:0] data = '0;
       for (int i = 0; i < BEAT; i++) if (b * BEAT + i < body.size()) data[i*8+:8] = body[b*BEAT+i];
       if (!fast) while ($urandom_range(0, 4) == 0) @(posedge clk);
-      s_resp_body_valid <= 1;
-      s_resp_body_data  <= data;
-      s_resp_body_last  <= (b == (body.size() + BEAT - 1) / BEAT - 1);
+      falling_edge();
+      s_resp_body_valid = 1;
+      s_resp_body_data  = data;
+      s_resp_body_last  = (b == (body.size() + BEAT - 1) / BEAT - 1);
       @(posedge clk);
       while (!s_resp_body_ready) @(posedge clk);
-      s_resp_body_valid <= 0;
+      falling_edge();
+      s_resp_body_valid = 0;
     end
   endtask
 
