@@ -387,10 +387,19 @@ module tb_sq_fetch #(
     end
   end
 
+  // Drive the doorbell and ring controls with blocking writes at the falling
+  // edge. Verilator can commit two non-blocking writes of one signal in one
+  // time step out of order when a waiting task makes them, which left an
+  // older doorbell value in place.
+  task automatic falling_edge();
+    if (clk) @(negedge clk);
+  endtask
+
   // Software: write one WQE into the ring model
   task automatic post_wqe(input int field, input int blocks);
     if (posted + blocks > head + ring_size) begin
-      tail <= posted;
+      falling_edge();
+      tail = posted;
       while (posted + blocks > head + ring_size) @(posedge clk);
     end
     for (int k = 0; k < blocks; k++) begin
@@ -407,7 +416,8 @@ module tb_sq_fetch #(
 
   task automatic ring_doorbell(input longint value);
     @(posedge clk);
-    tail <= value;
+    falling_edge();
+    tail = value;
   endtask
 
   // Software: one phase on a ring of 2**size_log2 blocks
@@ -419,12 +429,14 @@ module tb_sq_fetch #(
     // Resize the ring, which clears the pointers
     if (resize) begin
       @(posedge clk);
-      cfg_sq_size_log2 <= size_log2[3:0];
-      sq_ring_reset <= 1'b1;
-      tail <= 0;
+      falling_edge();
+      cfg_sq_size_log2 = size_log2[3:0];
+      sq_ring_reset = 1'b1;
+      tail = 0;
       head <= 0;
       @(posedge clk);
-      sq_ring_reset <= 1'b0;
+      falling_edge();
+      sq_ring_reset = 1'b0;
     end
     ring_size = 1 << size_log2;
     posted = 0;
@@ -496,7 +508,8 @@ module tb_sq_fetch #(
     disable fork;
     rst <= 1'b1;
     @(posedge clk);
-    tail <= 0;
+    falling_edge();
+    tail = 0;
     head <= 0;
     posted = 0;
     next_write = 0;
