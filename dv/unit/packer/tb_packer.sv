@@ -274,8 +274,13 @@ module tb_packer;
   int unformed[4];
   int unretired[4];
 
-  assign form_next_ok  = (unformed[epoch_cur] == 0);
-  assign fence_waiting = (gen_epoch != epoch_cur);
+  // Present the model's state at the falling edge. The model updates it with
+  // blocking writes at the rising edge, and Verilator lets the engine read
+  // such a write at the same edge.
+  always @(negedge clk) begin
+    form_next_ok  <= (unformed[epoch_cur] == 0);
+    fence_waiting <= (gen_epoch != epoch_cur);
+  end
 
   // ------------------------------------------------------------------
   // Reliability model
@@ -312,14 +317,13 @@ module tb_packer;
   int mem_errors_sent = 0;
   int mem_errors_seen = 0;
 
-  always_comb m_frm_psn = 24'(next_psn[m_frm_peer]);
-
-  genvar gp;
-  generate
-    for (gp = 0; gp < NUM_PEERS; gp++) begin : g_window
-      assign rel_window_open[gp] = rate_mode ? 1'b1 : (open_frames[gp] < WINDOW);
+  // Present PSNs and windows at the falling edge, as the epoch flags above
+  always @(negedge clk) begin
+    m_frm_psn <= 24'(next_psn[m_frm_peer]);
+    for (int p = 0; p < NUM_PEERS; p++) begin
+      rel_window_open[p] <= rate_mode || (open_frames[p] < WINDOW);
     end
-  endgenerate
+  end
 
   function automatic int key_of(int peer, int psn);
     return peer * (1 << 24) + psn;
