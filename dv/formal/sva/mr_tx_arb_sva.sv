@@ -1,6 +1,7 @@
 // TX arbiter properties
 module mr_tx_arb_sva #(
     parameter integer DATA_W = 512,
+    parameter integer NUM_PEERS = 32,
     parameter integer ACK_BOUND = 400
 ) (
     input logic              clk,
@@ -125,24 +126,25 @@ module mr_tx_arb_sva #(
     $error("tx arbiter: tlast on beat %0d of %0d", beat_index, head.beats);
   end
 
-  // Every ACK request is covered by a later frame to its peer
-  property p_ack_covered;
-    logic [7:0] peer;
-    (ack_req_valid, peer = ack_req_peer) |-> ##[1:ACK_BOUND] (accept && sel_peer == peer);
-  endproperty
-
-  a_ack_covered :
-  assert property (p_ack_covered)
-    checks++;
-  else begin
-    failures++;
-    $error("tx arbiter: ACK request not covered within %0d cycles", ACK_BOUND);
+  // Every ACK request is covered by a later frame to its peer. There is one
+  // property a peer, because Verilator takes no local variable across a
+  // delay range.
+  for (genvar p = 0; p < NUM_PEERS; p++) begin : g_ack
+    a_ack_covered :
+    assert property (ack_req_valid && ack_req_peer == p |->
+                     ##[1:ACK_BOUND] (accept && sel_peer == p))
+      checks++;
+    else begin
+      failures++;
+      $error("tx arbiter: ACK request of peer %0d not covered within %0d cycles", p, ACK_BOUND);
+    end
   end
 
 endmodule
 
 bind mr_tx_arb mr_tx_arb_sva #(
-    .DATA_W(DATA_W)
+    .DATA_W(DATA_W),
+    .NUM_PEERS(NUM_PEERS)
 ) u_tx_arb_sva (
     .*
 );
