@@ -29,6 +29,10 @@ module tb_rx_window;
   logic [23:0] ack_rd_psn;
   logic [63:0] ack_rd_sack;
   logic [NUM_PEERS-1:0] src_busy;
+  logic s_ackreq_valid = 1'b0;
+  logic [7:0] s_ackreq_peer = '0;
+  logic m_ackreq_valid;
+  logic [7:0] m_ackreq_peer;
 
   mr_rx_window #(
       .NUM_PEERS(NUM_PEERS)
@@ -36,10 +40,10 @@ module tb_rx_window;
       .clk(clk),
       .rst(rst),
       .peer_open_valid(peer_open_valid),
-      .s_ackreq_valid(1'b0),
-      .s_ackreq_peer(8'd0),
-      .m_ackreq_valid(),
-      .m_ackreq_peer(),
+      .s_ackreq_valid(s_ackreq_valid),
+      .s_ackreq_peer(s_ackreq_peer),
+      .m_ackreq_valid(m_ackreq_valid),
+      .m_ackreq_peer(m_ackreq_peer),
       .peer_open_index(peer_open_index),
       .s_cls_valid(s_cls_valid),
       .s_cls_ready(s_cls_ready),
@@ -126,6 +130,48 @@ module tb_rx_window;
       end
     end
   end
+
+  // Count ACK requests taken and released, by peer
+  int requested[256];
+  int released [256];
+
+  always @(posedge clk) begin
+    if (!rst && m_ackreq_valid) released[m_ackreq_peer]++;
+  end
+
+  task automatic ack_request(int src);
+    @(negedge clk);
+    s_ackreq_valid = 1'b1;
+    s_ackreq_peer  = src[7:0];
+    requested[src]++;
+    @(negedge clk);
+    s_ackreq_valid = 1'b0;
+  endtask
+
+  // Wait for the release of a peer's ACK request and check the ACK state that
+  // TX reads in the release cycle against the model
+  task automatic expect_release(int src, int count);
+    bit [63:0] want_sack;
+    int unsigned a;
+    int waited = 0;
+    a = m_ack[src];
+    for (int i = 0; i < 64; i++) want_sack[i] = m_cpl[src][(a+1+i)%WIN];
+    @(negedge clk);
+    ack_rd_peer = src[7:0];
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (released[src] < count && waited < 200);
+    checks++;
+    if (released[src] != count) begin
+      $error("src %0d: %0d ACK requests released, expected %0d", src, released[src], count);
+      errors++;
+    end else if (ack_rd_psn !== a[23:0] || ack_rd_sack !== want_sack) begin
+      $error("src %0d ACK request released with ack %06h sack %016h, expected %06h %016h", src,
+             ack_rd_psn, ack_rd_sack, a[23:0], want_sack);
+      errors++;
+    end
+  endtask
 
   task automatic open_peer(int src);
     @(negedge clk);
@@ -344,6 +390,61 @@ module tb_rx_window;
       end
       for (int q = 10; q < 14; q++) check_ack(q);
       if (round % 10 == 9) $display("window: %0d random rounds, %0d checks", round + 1, checks);
+    end
+
+    $display("window: ACK requests wait for the ACK state");
+    ack_request(20);
+    expect_release(20, 1);
+    s.delete();
+    p.delete();
+    for (int i = 0; i < 40; i++) begin
+      s.push_back(21);
+      p.push_back(i);
+    end
+    classify_burst(s, p);
+    for (int i = 39; i >= 1; i--) complete(21, i, 0);
+    check_ack(21);
+    // Request in the cycle of the completion that starts a 40-frame advance
+    @(negedge clk);
+    cmp_valid = 1'b1;
+    cmp_src   = 8'd21;
+    cmp_psn   = 24'd0;
+    model_complete(21, 0);
+    s_ackreq_valid = 1'b1;
+    s_ackreq_peer  = 8'd21;
+    requested[21]++;
+    @(negedge clk);
+    cmp_valid = 1'b0;
+    s_ackreq_valid = 1'b0;
+    expect_release(21, 1);
+
+    $display("window: ACK requests of several peers and repeated requests");
+    for (int q = 22; q < 26; q++) ack_request(q);
+    for (int q = 22; q < 26; q++) expect_release(q, 1);
+    classify_one(21, 40, ACCEPT);
+    complete(21, 40, 0);
+    ack_request(21);
+    ack_request(21);
+    repeat (20) @(negedge clk);
+    checks++;
+    if (released[21] < 2 || released[21] > 3) begin
+      $error("src 21: %0d ACK requests released after 3 requests", released[21]);
+      errors++;
+    end
+    classify_one(21, 41, ACCEPT);
+    complete(21, 41, 0);
+    check_ack(21);
+
+    $display("window: ACK requests of sources out of range");
+    ack_request(NUM_PEERS);
+    ack_request(255);
+    repeat (20) @(negedge clk);
+    for (int q = 0; q < 256; q++) begin
+      checks++;
+      if (released[q] > requested[q] || (q >= NUM_PEERS && released[q] != 0)) begin
+        $error("src %0d: %0d ACK requests released, %0d requested", q, released[q], requested[q]);
+        errors++;
+      end
     end
 
     repeat (10) @(negedge clk);
