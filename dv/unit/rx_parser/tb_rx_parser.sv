@@ -789,6 +789,18 @@ module tb_rx_parser;
     send_all();
     drain_and_check("bad FCS");
 
+    // Drop frames over 5,184 bytes, the last one past the beat counter's 127 beats
+    $display("rx_parser: jumbo frames");
+    for (int i = 0; i < 3; i++) begin
+      fr = one_record(FT_REQ, OP_PUT, 4096);
+      while (fr.data.size() < 5185 + 2000 * i) fr.data.push_back(8'($urandom));
+      fix_lengths(fr.data);
+      push(fr);
+      push(one_record(FT_REQ, OP_PUT, 100 + i));
+    end
+    send_all();
+    drain_and_check("jumbo frames");
+
     $display("rx_parser: back-to-back minimum frames");
     tready_low_cycles = 0;
     for (int i = 0; i < 60; i++) begin
