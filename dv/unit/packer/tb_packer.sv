@@ -779,6 +779,11 @@ module tb_packer;
       end
   endtask
 
+  function automatic bit peer_frames_open(int p);
+    foreach (frames[i]) if (frames[i].peer == p && !frames[i].retired) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic peer_open(int p);
     @(posedge clk);
     $display("cycle %0d: peer %0d up again", cycle, p);
@@ -887,12 +892,14 @@ module tb_packer;
       gen_on = 0;
     end else begin
       while (appended < num_requests / 3) @(posedge clk);
-      down_peer = 7;
+      // Take a peer down that holds queued slots with +down_peer=N
+      if (!$value$plusargs("down_peer=%d", down_peer)) down_peer = 7;
       peer_down(down_peer);
       while (peer_tx_busy[down_peer]) @(posedge clk);
       repeat (20) @(posedge clk);
       check(peer_slots[down_peer].size() == 0, "down peer still has queued slots");
-      while (credit_queue.size() > 0) @(posedge clk);
+      // Open the peer once quiet, with no frame of it left to retire
+      while (credit_queue.size() > 0 || peer_frames_open(down_peer)) @(posedge clk);
       peer_open(down_peer);
       while (appended < num_requests) begin
         @(posedge clk);
