@@ -271,7 +271,7 @@ module tb_regs;
   // Peer pulse monitor
   int open_q[$];
   int down_q[$];
-  int none[$];
+  int none  [$];
 
   always @(posedge clk) begin
     if (!rst) begin
@@ -496,6 +496,14 @@ module tb_regs;
     check_read("CQ_HEAD cleared", 'h008C, 0);
     expect_eq("cfg_cq_size_log2", cfg_cq_size_log2, 4);
     expect_eq("cq ring reset pulses", cq_reset_pulses, 1);
+    // Clamp sizes below 4 and above the ring slots
+    axil_write('h0068, 2);
+    check_read("SQ_SIZE clamped up", 'h0068, 4);
+    expect_eq("cfg_sq_size_log2 clamped up", cfg_sq_size_log2, 4);
+    axil_write('h0088, 0);
+    check_read("CQ_SIZE clamped up", 'h0088, 4);
+    axil_write('h0068, 15);
+    check_read("SQ_SIZE clamped down", 'h0068, SLOT_W);
     axil_write('h0068, SLOT_W);
     axil_write('h0088, SLOT_W);
     check_read("SQ_SIZE back", 'h0068, SLOT_W);
@@ -569,6 +577,18 @@ module tb_regs;
       expect_eq("key_rights port", key_rights[5*k+:5], (acc >> 16) & 'h1F);
       expect_eq("key_valid port", key_valid[k], (acc >> 31) & 1);
     end
+    // Write the access word of one key a byte lane at a time
+    axil_write('h2000 + 32 * 5 + 'hC, 0);
+    axil_write('h2000 + 32 * 5 + 'hC, 'hFFFFFFFF, 4'b0010);
+    check_read("key access lane 1", 'h2000 + 32 * 5 + 'hC, 'h00000F00);
+    axil_write('h2000 + 32 * 5 + 'hC, 'hFFFFFFFF, 4'b0100);
+    check_read("key access lane 2", 'h2000 + 32 * 5 + 'hC, 'h001F0F00);
+    axil_write('h2000 + 32 * 5 + 'hC, 'hFFFFFFFF, 4'b1001);
+    check_read("key access lanes 0 and 3", 'h2000 + 32 * 5 + 'hC, 'h801F0FFF);
+    axil_write('h2000 + 32 * 5 + 'hC, 0, 4'b0100);
+    check_read("key access lane 2 cleared", 'h2000 + 32 * 5 + 'hC, 'h80000FFF);
+    expect_eq("key_rights port of key 5", key_rights[5*5+:5], 0);
+    expect_eq("key_valid port of key 5", key_valid[5], 1);
 
     // Peer MAC and IP through registers and the lookup port
     $display("peer addresses");
