@@ -655,6 +655,12 @@ module tb_commit;
     run_phase("latency", 4, 4, 40, 1, 0);
     lone_mode = 1'b0;
 
+    // Run the interrupt timer to its limit with IRQ_TIME off, then turn it on
+    run_phase("timer", 4, 4, 20, 0, 0);
+    repeat (66000) @(posedge clk);
+    run_phase("timer limit", 4, 4, 20, 0, 40000);
+    check(irq_seen == 1, "timer limit: one interrupt from the saturated timer");
+
     $display("checks: %0d, errors: %0d", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $error("TEST FAILED");
