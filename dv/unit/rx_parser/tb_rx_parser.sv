@@ -516,6 +516,14 @@ module tb_rx_parser;
 
   always @(posedge clk) if (!rst && !rx_tready) tready_low_cycles++;
 
+  // Drive the stream with blocking writes at the falling edge. Verilator can
+  // commit two non-blocking writes of one signal in one time step out of
+  // order when a waiting task makes them, which drops the first beat of a
+  // back-to-back frame.
+  task automatic falling_edge();
+    if (clk) @(negedge clk);
+  endtask
+
   task automatic send(frame_t fr);
     int nbeats = (fr.data.size() + BEAT - 1) / BEAT;
     if (fr.data.size() == 0) nbeats = 1;
@@ -523,22 +531,25 @@ module tb_rx_parser;
       while (gap_percent > 0 && $urandom_range(
           0, 99
       ) < gap_percent) begin
-        rx_tvalid <= 1'b0;
+        falling_edge();
+        rx_tvalid = 1'b0;
         @(posedge clk);
       end
+      falling_edge();
       for (int i = 0; i < BEAT; i++) begin
         int at = b * BEAT + i;
-        rx_tdata[8*i+:8] <= (at < fr.data.size()) ? fr.data[at] : $urandom_range(0, 255);
-        rx_tkeep[i] <= (at < fr.data.size());
+        rx_tdata[8*i+:8] = (at < fr.data.size()) ? fr.data[at] : $urandom_range(0, 255);
+        rx_tkeep[i] = (at < fr.data.size());
       end
-      rx_tvalid <= 1'b1;
-      rx_tlast  <= (b == nbeats - 1);
-      rx_tuser  <= (b == nbeats - 1) ? fr.fcs_bad : $urandom_range(0, 1);
+      rx_tvalid = 1'b1;
+      rx_tlast  = (b == nbeats - 1);
+      rx_tuser  = (b == nbeats - 1) ? fr.fcs_bad : $urandom_range(0, 1);
       @(posedge clk);
       while (!rx_tready) @(posedge clk);
     end
-    rx_tvalid <= 1'b0;
-    rx_tlast  <= 1'b0;
+    falling_edge();
+    rx_tvalid = 1'b0;
+    rx_tlast  = 1'b0;
   endtask
 
   task automatic push(frame_t fr);
@@ -777,6 +788,18 @@ module tb_rx_parser;
     end
     send_all();
     drain_and_check("bad FCS");
+
+    // Drop frames over 5,184 bytes, the last one past the beat counter's 127 beats
+    $display("rx_parser: jumbo frames");
+    for (int i = 0; i < 3; i++) begin
+      fr = one_record(FT_REQ, OP_PUT, 4096);
+      while (fr.data.size() < 5185 + 2000 * i) fr.data.push_back(8'($urandom));
+      fix_lengths(fr.data);
+      push(fr);
+      push(one_record(FT_REQ, OP_PUT, 100 + i));
+    end
+    send_all();
+    drain_and_check("jumbo frames");
 
     $display("rx_parser: back-to-back minimum frames");
     tready_low_cycles = 0;
