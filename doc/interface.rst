@@ -507,8 +507,26 @@ retired frames above the oldest unretired one, so a new PSN never reuses the
 descriptor of an unretired frame and always falls in the peer's receive
 window. Formation normally stops a destination at 255 and may send one more.
 
-TX sends ACK frames first, then RESP frames, then REQ frames, choosing only
-between whole frames.
+TX chooses the class of each frame when the frame before it ends: an ACK
+frame if an ACK is waiting, otherwise a RESP frame if one is waiting,
+otherwise a REQ frame. A frame that has started is never interrupted, and the
+frames of one class leave in the order they were offered to TX.
+
+An ACK request reaches TX in the cycle after the receive window has moved its
+ACK PSN over the frame that completed at the responder (``ack_req_valid`` of
+the TX arbiter). Count the cycles from that cycle to the cycle in which the
+MAC takes the first beat of the next ACK frame, leaving out every cycle in
+which ``tvalid`` is high and ``tready`` low. The count is at most R + 4,
+where R is the number of beats of the frame in progress that the MAC had not
+yet taken when the request arrived (0 between frames). A frame is at most
+5,184 bytes, or 81 beats of 64 bytes, so the count never exceeds 85.
+
+That ACK frame can be for another peer. Each ACK frame for another peer that
+is sent first delays the ACK frame for the requesting peer by one cycle. An
+ACK frame whose header was built before the request carries the older window
+state, so the request is then carried by the next ACK frame to that peer, at
+most four cycles after the first. A RESP frame waits at most for the frame in
+progress and the ACK frames sent before it.
 
 Acknowledgment and retirement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
