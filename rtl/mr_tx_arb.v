@@ -69,15 +69,18 @@ module mr_tx_arb #(
   localparam integer WIDE = (DATA_W > 512) ? 1 : 0;
   localparam integer PEER_W = (NUM_PEERS > 1) ? $clog2(NUM_PEERS) : 1;
   localparam integer BEATS_W = MR_FRAME_BYTES_W + 1 - BEAT_LOG2;
-  localparam integer HDR_DEPTH = 8;
-  localparam integer HDR_ADDR_W = 3;
+  localparam integer CLASS_DEPTH = 4;
+  localparam integer CLASS_ADDR_W = 2;
   localparam integer HDR_LAST_I = MR_HDR_BYTES - 1;
   localparam integer BEAT_ROUND_I = BEAT_BYTES - 1;
+  localparam integer SINGLE_MAX_I = BEAT_BYTES - MR_HDR_BYTES;
   localparam integer IP_EXTRA_I = MR_HDR_BYTES - MR_FH_IP;
   localparam integer UDP_EXTRA_I = MR_HDR_BYTES - MR_FH_UDP;
-  localparam [HDR_ADDR_W:0] HDR_LIMIT = HDR_DEPTH[HDR_ADDR_W:0];
+  localparam [CLASS_ADDR_W:0] CLASS_LIMIT = CLASS_DEPTH[CLASS_ADDR_W:0];
+  localparam [CLASS_ADDR_W:0] CLASS_NONE = {(CLASS_ADDR_W + 1) {1'b0}};
   localparam [MR_FRAME_BYTES_W:0] HDR_LAST = HDR_LAST_I[MR_FRAME_BYTES_W:0];
   localparam [MR_FRAME_BYTES_W:0] BEAT_ROUND = BEAT_ROUND_I[MR_FRAME_BYTES_W:0];
+  localparam [MR_FRAME_BYTES_W-1:0] SINGLE_MAX = SINGLE_MAX_I[MR_FRAME_BYTES_W-1:0];
   localparam [15:0] IP_EXTRA = IP_EXTRA_I[15:0];
   localparam [15:0] UDP_EXTRA = UDP_EXTRA_I[15:0];
 
@@ -92,16 +95,23 @@ module mr_tx_arb #(
   // Size one header entry. THROTTLE is not stored but read as the first beat
   // loads, so the flag is as current as possible.
   localparam integer ENTRY_W = 2 + 8 + 8 + MR_PSN_W + MR_REC_CNT_W + 16 + 16 + 48 + 32 +
-      MR_PSN_W + MR_SACK_W + BEATS_W + BEATS_W + BEAT_LOG2;
+      MR_PSN_W + MR_SACK_W + BEATS_W + BEATS_W + BEAT_LOG2 + 1 + 16;
 
-  // Select the next whole frame
+  // Count the headers of each class in build or queued
+  reg  [      CLASS_ADDR_W:0] ack_count_reg;
+  reg  [      CLASS_ADDR_W:0] resp_count_reg;
+  reg  [      CLASS_ADDR_W:0] req_count_reg;
+  wire                        ack_room = (ack_count_reg < CLASS_LIMIT);
+  wire                        resp_room = (resp_count_reg < CLASS_LIMIT);
+  wire                        req_room = (req_count_reg < CLASS_LIMIT);
+
+  // Select the next header to build
   reg  [       NUM_PEERS-1:0] pending_reg;
-  reg  [        HDR_ADDR_W:0] inflight_reg;
+  reg  [       NUM_PEERS-1:0] ack_busy_reg;
   wire                        ack_any;
   wire [          PEER_W-1:0] ack_pick;
-  wire [       NUM_PEERS-1:0] ack_onehot_unused;
-  wire                        room = (inflight_reg < HDR_LIMIT);
-  wire                        choose_ack = room && ack_any;
+  wire [       NUM_PEERS-1:0] ack_pick_onehot;
+  wire                        choose_ack = ack_any && ack_room;
   wire                        resp_take = s_resp_valid && s_resp_ready;
   wire                        req_take = s_req_valid && s_req_ready;
   wire                        accept = choose_ack || resp_take || req_take;
@@ -111,30 +121,32 @@ module mr_tx_arb #(
   reg  [    MR_REC_CNT_W-1:0] sel_records;
   reg  [MR_FRAME_BYTES_W-1:0] sel_bytes;
 
-  assign s_resp_ready = room && !ack_any;
-  assign s_req_ready  = room && !ack_any && !s_resp_valid;
+  assign s_resp_ready = resp_room && !choose_ack;
+  assign s_req_ready  = req_room && !choose_ack && !(s_resp_valid && resp_room);
 
+  // Leave out peers whose ACK is already in build or queued, so that later
+  // requests gather into one ACK built after it leaves
   mr_rr_pick #(
       .N(NUM_PEERS),
       .INDEX_W(PEER_W)
   ) u_ack_pick (
       .clk(clk),
       .rst(rst),
-      .req(pending_reg),
+      .req(pending_reg & ~ack_busy_reg),
       .advance(choose_ack),
       .grant_valid(ack_any),
       .grant_index(ack_pick),
-      .grant_onehot(ack_onehot_unused)
+      .grant_onehot(ack_pick_onehot)
   );
 
   always @(*) begin
-    if (ack_any) begin
+    if (choose_ack) begin
       sel_type = TYPE_ACK;
       sel_peer = {{(8 - PEER_W) {1'b0}}, ack_pick};
       sel_psn = {MR_PSN_W{1'b0}};
       sel_records = {MR_REC_CNT_W{1'b0}};
       sel_bytes = {MR_FRAME_BYTES_W{1'b0}};
-    end else if (s_resp_valid) begin
+    end else if (s_resp_valid && resp_room) begin
       sel_type = TYPE_RESP;
       sel_peer = s_resp_peer;
       sel_psn = s_resp_psn;
@@ -149,24 +161,29 @@ module mr_tx_arb #(
     end
   end
 
-  // Track pending ACKs. A request in the cycle that a frame to the same peer is
-  // chosen keeps its bit, because that frame may read the window too early.
+  // Track pending ACKs. A request in the cycle that its peer's ACK is picked
+  // keeps its bit, because that ACK may read the window too early.
   reg [NUM_PEERS-1:0] ack_set;
-  reg [NUM_PEERS-1:0] ack_clear;
+  reg [NUM_PEERS-1:0] ack_sent;
+  wire [NUM_PEERS-1:0] ack_clear = choose_ack ? ack_pick_onehot : {NUM_PEERS{1'b0}};
+  wire ack_leave;
+  wire [7:0] h_peer;
   integer p;
 
   always @(*) begin
     for (p = 0; p < NUM_PEERS; p = p + 1) begin
-      ack_set[p]   = ack_req_valid && (ack_req_peer == p[7:0]);
-      ack_clear[p] = accept && (sel_peer == p[7:0]);
+      ack_set[p]  = ack_req_valid && (ack_req_peer == p[7:0]);
+      ack_sent[p] = ack_leave && (h_peer == p[7:0]);
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      pending_reg <= {NUM_PEERS{1'b0}};
+      pending_reg  <= {NUM_PEERS{1'b0}};
+      ack_busy_reg <= {NUM_PEERS{1'b0}};
     end else begin
-      pending_reg <= (pending_reg & ~ack_clear) | ack_set;
+      pending_reg  <= (pending_reg & ~ack_clear) | ack_set;
+      ack_busy_reg <= (ack_busy_reg & ~ack_sent) | ack_clear;
     end
   end
 
@@ -230,6 +247,7 @@ module mr_tx_arb #(
   reg  [       BEATS_W-1:0] s2_beats_m1_reg;
   reg  [       BEATS_W-1:0] s2_body_beats_reg;
   reg  [     BEAT_LOG2-1:0] s2_last_bytes_m1_reg;
+  reg                       s2_single_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -250,13 +268,20 @@ module mr_tx_arb #(
     s2_beats_m1_reg <= s1_last_byte[MR_FRAME_BYTES_W:BEAT_LOG2];
     s2_body_beats_reg <= s1_body_round[MR_FRAME_BYTES_W:BEAT_LOG2];
     s2_last_bytes_m1_reg <= s1_last_byte[BEAT_LOG2-1:0];
+    s2_single_reg <= (s1_bytes_reg <= SINGLE_MAX);
     s2_mac_reg <= peer_addr_mac;
     s2_ip_reg <= peer_addr_ip;
     s2_csum_total_reg <= {2'b00, s1_len_sum_reg} + {2'b00, src_sum_reg} +
         {3'b000, peer_addr_ip[31:16]} + {3'b000, peer_addr_ip[15:0]};
   end
 
-  // Queue the fields and start the checksum
+  // Fold the carries and invert. The first fold leaves at most 6 below the
+  // carry, so the second fold is a select of the incremented sum.
+  wire [16:0] fold_sum = {1'b0, s2_csum_total_reg[15:0]} + {14'd0, s2_csum_total_reg[18:16]};
+  wire [15:0] fold_inc = s2_csum_total_reg[15:0] + {13'd0, s2_csum_total_reg[18:16]} + 16'd1;
+  wire [15:0] csum = ~(fold_sum[16] ? fold_inc : fold_sum[15:0]);
+
+  // Pack the header fields with the window state read for them
   wire [ENTRY_W-1:0] fld_in = {
     s2_type_reg,
     s2_peer_reg,
@@ -271,77 +296,117 @@ module mr_tx_arb #(
     ack_rd_sack,
     s2_beats_m1_reg,
     s2_body_beats_reg,
-    s2_last_bytes_m1_reg
+    s2_last_bytes_m1_reg,
+    s2_single_reg,
+    csum
   };
-  wire [ENTRY_W-1:0] fld_out;
-  wire fld_valid;
-  wire fld_s_ready;
-  wire [HDR_ADDR_W:0] fld_count;
-  wire pop;
 
-  // Send from the field stage while the queues are empty. A frame whose last
-  // beat leaves that way is not queued.
-  wire head_direct = !fld_valid;
-  wire direct_done;
+  // Queue the built headers by class. A class whose queue is empty sends from
+  // the build stage, and a header whose first beat leaves that way is not queued.
+  wire s2_ack = s2_valid_reg && (s2_type_reg == TYPE_ACK);
+  wire s2_resp = s2_valid_reg && (s2_type_reg == TYPE_RESP);
+  wire s2_req = s2_valid_reg && (s2_type_reg == TYPE_REQ);
+  wire ack_q_valid;
+  wire resp_q_valid;
+  wire req_q_valid;
+  wire [ENTRY_W-1:0] ack_q_data;
+  wire [ENTRY_W-1:0] resp_q_data;
+  wire [ENTRY_W-1:0] req_q_data;
+  wire ack_q_s_ready;
+  wire resp_q_s_ready;
+  wire req_q_s_ready;
+  wire [CLASS_ADDR_W:0] ack_q_count;
+  wire [CLASS_ADDR_W:0] resp_q_count;
+  wire [CLASS_ADDR_W:0] req_q_count;
+  wire resp_leave;
+  wire req_leave;
+  wire ack_direct = ack_leave && !ack_q_valid;
+  wire resp_direct = resp_leave && !resp_q_valid;
+  wire req_direct = req_leave && !req_q_valid;
+  wire ack_q_push = s2_ack && !ack_direct;
+  wire resp_q_push = s2_resp && !resp_direct;
+  wire req_q_push = s2_req && !req_direct;
 
   mr_fifo #(
       .WIDTH (ENTRY_W),
-      .DEPTH (HDR_DEPTH),
-      .ADDR_W(HDR_ADDR_W)
-  ) u_fields (
+      .DEPTH (CLASS_DEPTH),
+      .ADDR_W(CLASS_ADDR_W)
+  ) u_ack_queue (
       .clk(clk),
       .rst(rst),
-      .s_valid(s2_valid_reg && !direct_done),
-      .s_ready(fld_s_ready),
+      .s_valid(ack_q_push),
+      .s_ready(ack_q_s_ready),
       .s_data(fld_in),
-      .m_valid(fld_valid),
-      .m_ready(pop),
-      .m_data(fld_out),
-      .count(fld_count)
+      .m_valid(ack_q_valid),
+      .m_ready(ack_leave),
+      .m_data(ack_q_data),
+      .count(ack_q_count)
   );
-
-  // Fold the carries and invert. The first fold leaves at most 6 below the
-  // carry, so the second fold is a select of the incremented sum.
-  wire [16:0] fold_sum = {1'b0, s2_csum_total_reg[15:0]} + {14'd0, s2_csum_total_reg[18:16]};
-  wire [15:0] fold_inc = s2_csum_total_reg[15:0] + {13'd0, s2_csum_total_reg[18:16]} + 16'd1;
-  wire [15:0] csum = ~(fold_sum[16] ? fold_inc : fold_sum[15:0]);
-  wire csum_valid = s2_valid_reg && !direct_done;
-  wire csum_q_valid;
-  wire csum_s_ready;
-  wire [15:0] csum_q;
-  wire [HDR_ADDR_W:0] csum_count;
 
   mr_fifo #(
-      .WIDTH (16),
-      .DEPTH (HDR_DEPTH),
-      .ADDR_W(HDR_ADDR_W)
-  ) u_csums (
+      .WIDTH (ENTRY_W),
+      .DEPTH (CLASS_DEPTH),
+      .ADDR_W(CLASS_ADDR_W)
+  ) u_resp_queue (
       .clk(clk),
       .rst(rst),
-      .s_valid(csum_valid),
-      .s_ready(csum_s_ready),
-      .s_data(csum),
-      .m_valid(csum_q_valid),
-      .m_ready(pop),
-      .m_data(csum_q),
-      .count(csum_count)
+      .s_valid(resp_q_push),
+      .s_ready(resp_q_s_ready),
+      .s_data(fld_in),
+      .m_valid(resp_q_valid),
+      .m_ready(resp_leave),
+      .m_data(resp_q_data),
+      .count(resp_q_count)
   );
 
-  // Count frames accepted and not yet loaded
-  always @(posedge clk) begin
-    if (rst) begin
-      inflight_reg <= {(HDR_ADDR_W + 1) {1'b0}};
-    end else if (accept && !pop) begin
-      inflight_reg <= inflight_reg + 1'b1;
-    end else if (pop && !accept) begin
-      inflight_reg <= inflight_reg - 1'b1;
+  mr_fifo #(
+      .WIDTH (ENTRY_W),
+      .DEPTH (CLASS_DEPTH),
+      .ADDR_W(CLASS_ADDR_W)
+  ) u_req_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(req_q_push),
+      .s_ready(req_q_s_ready),
+      .s_data(fld_in),
+      .m_valid(req_q_valid),
+      .m_ready(req_leave),
+      .m_data(req_q_data),
+      .count(req_q_count)
+  );
+
+  // Choose the class of the next frame. A class with a request on its way
+  // claims the frame boundary even before its header is built, so that a
+  // lower class cannot start a long frame in front of it.
+  wire ack_claim = (ack_count_reg != CLASS_NONE) || (pending_reg != {NUM_PEERS{1'b0}}) ||
+      ack_req_valid;
+  wire resp_claim = (resp_count_reg != CLASS_NONE) || s_resp_valid;
+  wire ack_head_valid = ack_q_valid || s2_ack;
+  wire resp_head_valid = resp_q_valid || s2_resp;
+  wire req_head_valid = req_q_valid || s2_req;
+  reg [1:0] next_type;
+  reg next_valid;
+  reg [ENTRY_W-1:0] next_entry;
+
+  always @(*) begin
+    if (ack_claim) begin
+      next_type  = TYPE_ACK;
+      next_valid = ack_head_valid;
+      next_entry = ack_q_valid ? ack_q_data : fld_in;
+    end else if (resp_claim) begin
+      next_type  = TYPE_RESP;
+      next_valid = resp_head_valid;
+      next_entry = resp_q_valid ? resp_q_data : fld_in;
+    end else begin
+      next_type  = TYPE_REQ;
+      next_valid = req_head_valid;
+      next_entry = req_q_valid ? req_q_data : fld_in;
     end
   end
 
-  // Unpack the head frame
-  wire [            15:0] head_csum = head_direct ? csum : csum_q;
+  // Unpack the next frame
+  wire [            15:0] h_csum;
   wire [             1:0] h_type;
-  wire [             7:0] h_peer;
   wire [             7:0] h_epoch;
   wire [    MR_PSN_W-1:0] h_psn;
   wire [MR_REC_CNT_W-1:0] h_records;
@@ -354,10 +419,11 @@ module mr_tx_arb #(
   wire [     BEATS_W-1:0] h_beats_m1;
   wire [     BEATS_W-1:0] h_body_beats;
   wire [   BEAT_LOG2-1:0] h_last_bytes_m1;
+  wire                    h_single;
 
   assign {h_type, h_peer, h_epoch, h_psn, h_records, h_ip_length, h_udp_length, h_mac, h_ip,
-          h_ack_psn, h_sack, h_beats_m1, h_body_beats, h_last_bytes_m1} =
-      head_direct ? fld_in : fld_out;
+          h_ack_psn, h_sack, h_beats_m1, h_body_beats, h_last_bytes_m1, h_single, h_csum} =
+      next_entry;
 
   // Assemble the header in wire order
   reg [8*MR_HDR_BYTES-1:0] hdr;
@@ -376,7 +442,7 @@ module mr_tx_arb #(
     hdr[(MR_FH_IP+6)*8+:8] = 8'h40;
     hdr[(MR_FH_IP+8)*8+:8] = MR_IP_TTL;
     hdr[(MR_FH_IP+9)*8+:8] = MR_IP_PROTO_UDP;
-    hdr[MR_FH_IP_CSUM*8+:16] = {head_csum[7:0], head_csum[15:8]};
+    hdr[MR_FH_IP_CSUM*8+:16] = {h_csum[7:0], h_csum[15:8]};
     for (b = 0; b < 4; b = b + 1) begin
       hdr[(MR_FH_IP_SRC+b)*8+:8] = cfg_ip[(3-b)*8+:8];
       hdr[(MR_FH_IP_DST+b)*8+:8] = h_ip[(3-b)*8+:8];
@@ -399,6 +465,12 @@ module mr_tx_arb #(
     hdr[MR_FH_RECORDS*8+:8] = {{(8 - MR_REC_CNT_W) {1'b0}}, h_records};
   end
 
+  // Hold the shape of the frame on the wire after its first beat
+  reg [1:0] frame_type_reg;
+  reg [BEATS_W-1:0] frame_beats_m1_reg;
+  reg [BEATS_W-1:0] frame_body_beats_reg;
+  reg [BEAT_LOG2-1:0] frame_last_bytes_m1_reg;
+
   // Stream the header and body beats
   reg [BEATS_W-1:0] beat_reg;
   reg [BEATS_W-1:0] body_reg;
@@ -410,28 +482,43 @@ module mr_tx_arb #(
   reg [DATA_W-1:0] beat_data;
   reg [DATA_W/8-1:0] last_keep;
 
-  wire head_valid = head_direct ? s2_valid_reg : csum_q_valid;
-  wire out_ready = !out_valid_reg || m_axis_tx_tready;
   wire first_beat = (beat_reg == {BEATS_W{1'b0}});
-  wire last_beat = (beat_reg == h_beats_m1);
-  wire body_left = (body_reg != h_body_beats);
+  wire head_valid = !first_beat || next_valid;
+  wire out_ready = !out_valid_reg || m_axis_tx_tready;
+  wire [1:0] frame_type = first_beat ? next_type : frame_type_reg;
+  wire [BEATS_W-1:0] frame_body_beats = first_beat ? h_body_beats : frame_body_beats_reg;
+  wire [BEAT_LOG2-1:0] frame_last_bytes_m1 = first_beat ? h_last_bytes_m1 : frame_last_bytes_m1_reg;
+  wire last_beat = first_beat ? h_single : (beat_reg == frame_beats_m1_reg);
+  wire body_left = (body_reg != frame_body_beats);
   wire need_body = body_left && (WIDE != 0 || !first_beat);
-  wire wait_body = need_body || (first_beat && h_body_beats != {BEATS_W{1'b0}});
-  wire from_resp = (h_type == TYPE_RESP);
-  wire from_req = (h_type == TYPE_REQ);
+  wire wait_body = need_body || (first_beat && frame_body_beats != {BEATS_W{1'b0}});
+  wire from_resp = (frame_type == TYPE_RESP);
+  wire from_req = (frame_type == TYPE_REQ);
   wire body_valid = (from_resp && s_resp_body_valid) || (from_req && s_req_body_valid);
   wire [DATA_W-1:0] body_data = from_resp ? s_resp_body_data : s_req_body_data;
   wire load = out_ready && head_valid && (!wait_body || body_valid);
   wire take_body = load && need_body;
+  wire take_head = load && first_beat;
+  wire frame_end = load && last_beat;
 
-  assign pop = load && last_beat;
-  assign direct_done = head_direct && pop;
+  assign ack_leave = take_head && (next_type == TYPE_ACK);
+  assign resp_leave = take_head && (next_type == TYPE_RESP);
+  assign req_leave = take_head && (next_type == TYPE_REQ);
   assign s_resp_body_ready = out_ready && head_valid && need_body && from_resp;
   assign s_req_body_ready = out_ready && head_valid && need_body && from_req;
 
+  always @(posedge clk) begin
+    if (take_head) begin
+      frame_type_reg <= next_type;
+      frame_beats_m1_reg <= h_beats_m1;
+      frame_body_beats_reg <= h_body_beats;
+      frame_last_bytes_m1_reg <= h_last_bytes_m1;
+    end
+  end
+
   always @(*) begin
     for (k = 0; k < DATA_W / 8; k = k + 1) begin
-      last_keep[k] = (k[BEAT_LOG2-1:0] <= h_last_bytes_m1);
+      last_keep[k] = (k[BEAT_LOG2-1:0] <= frame_last_bytes_m1);
     end
   end
 
@@ -485,7 +572,7 @@ module mr_tx_arb #(
       out_data_reg <= beat_data;
       out_keep_reg <= last_beat ? last_keep : {(DATA_W / 8) {1'b1}};
       out_last_reg <= last_beat;
-      out_type_reg <= h_type;
+      out_type_reg <= frame_type;
     end
   end
 
@@ -493,6 +580,22 @@ module mr_tx_arb #(
   assign m_axis_tx_tkeep  = out_keep_reg;
   assign m_axis_tx_tvalid = out_valid_reg && !rst;
   assign m_axis_tx_tlast  = out_last_reg;
+
+  // Count headers per class from the build choice to the first beat
+  always @(posedge clk) begin
+    if (rst) begin
+      ack_count_reg  <= CLASS_NONE;
+      resp_count_reg <= CLASS_NONE;
+      req_count_reg  <= CLASS_NONE;
+    end else begin
+      ack_count_reg  <= ack_count_reg + {{CLASS_ADDR_W{1'b0}}, choose_ack} -
+          {{CLASS_ADDR_W{1'b0}}, ack_leave};
+      resp_count_reg <= resp_count_reg + {{CLASS_ADDR_W{1'b0}}, resp_take} -
+          {{CLASS_ADDR_W{1'b0}}, resp_leave};
+      req_count_reg  <= req_count_reg + {{CLASS_ADDR_W{1'b0}}, req_take} -
+          {{CLASS_ADDR_W{1'b0}}, req_leave};
+    end
+  end
 
   // Count sent frames and report idle
   reg  cnt_req_reg;
@@ -512,14 +615,16 @@ module mr_tx_arb #(
     end
   end
 
-  // Leave body last flags and FIFO status to the assertions
+  // Leave body last flags and queue status to the assertions
   wire unused_status = &{1'b0, s_resp_body_last, s_req_body_last, s1_body_round[BEAT_LOG2-1:0],
-      fld_s_ready, fld_count, csum_s_ready, csum_count};
+      frame_end, ack_q_s_ready, resp_q_s_ready, req_q_s_ready, ack_q_count, resp_q_count,
+      req_q_count};
 
   assign cnt_tx_req = cnt_req_reg;
   assign cnt_tx_resp = cnt_resp_reg;
   assign cnt_tx_ack = cnt_ack_reg;
-  assign tx_idle = (pending_reg == {NUM_PEERS{1'b0}}) &&
-      (inflight_reg == {(HDR_ADDR_W + 1) {1'b0}}) && !out_valid_reg;
+  assign tx_idle = (pending_reg == {NUM_PEERS{1'b0}}) && (ack_count_reg == CLASS_NONE) &&
+      (resp_count_reg == CLASS_NONE) && (req_count_reg == CLASS_NONE) && first_beat &&
+      !out_valid_reg;
 
 endmodule
