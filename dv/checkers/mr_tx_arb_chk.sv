@@ -36,20 +36,47 @@ module mr_tx_arb_chk #(
     input logic                cnt_tx_resp,
     input logic                cnt_tx_ack,
 
+    input logic                 ack_req_valid,
     input logic [NUM_PEERS-1:0] pending_reg,
-    input logic [          3:0] inflight_reg,
-    input logic                 accept,
-    input logic                 pop,
+    input logic [NUM_PEERS-1:0] ack_busy_reg,
+    input logic [          2:0] ack_count_reg,
+    input logic [          2:0] resp_count_reg,
+    input logic [          2:0] req_count_reg,
+    input logic                 ack_any,
+    input logic                 ack_room,
+    input logic                 resp_room,
+    input logic                 choose_ack,
+    input logic                 s1_valid_reg,
+    input logic [          1:0] s1_type_reg,
     input logic                 s2_valid_reg,
-    input logic                 fld_s_ready,
-    input logic                 fld_valid,
-    input logic                 csum_valid,
-    input logic                 csum_s_ready,
-    input logic                 csum_q_valid,
+    input logic [          1:0] s2_type_reg,
+    input logic                 ack_q_push,
+    input logic                 resp_q_push,
+    input logic                 req_q_push,
+    input logic                 ack_q_s_ready,
+    input logic                 resp_q_s_ready,
+    input logic                 req_q_s_ready,
+    input logic                 ack_q_valid,
+    input logic                 resp_q_valid,
+    input logic                 req_q_valid,
+    input logic [          2:0] ack_q_count,
+    input logic [          2:0] resp_q_count,
+    input logic [          2:0] req_q_count,
+    input logic                 ack_leave,
+    input logic                 resp_leave,
+    input logic                 req_leave,
+    input logic                 take_head,
+    input logic                 first_beat,
+    input logic                 out_valid_reg,
+    input logic [  BEATS_W-1:0] beat_reg,
+    input logic [  BEATS_W-1:0] frame_beats_m1_reg,
+    input logic                 out_ready,
+    input logic                 need_body,
+    input logic                 body_valid,
     input logic                 take_body,
     input logic                 from_resp,
     input logic [  BEATS_W-1:0] body_reg,
-    input logic [  BEATS_W-1:0] h_body_beats
+    input logic [  BEATS_W-1:0] frame_body_beats
 );
 
   default clocking cb @(posedge clk);
@@ -121,50 +148,126 @@ module mr_tx_arb_chk #(
   ))
   else $error("tx: REQ body beat dropped before ready");
 
-  // Body last flag on the last body beat of the head frame
+  // Body last flag on the last body beat of the frame on the wire
   a_body_last :
   assert property (take_body |->
                    ((from_resp ? s_resp_body_last : s_req_body_last) ==
-                    (body_reg + 1'b1 == h_body_beats)))
+                    (body_reg + 1'b1 == frame_body_beats)))
   else $error("tx: body last flag disagrees with the frame length");
 
-  // Priority between sources
+  // Build order: ACK, then RESP, then REQ, each while its class has room
   a_req_priority :
-  assert property (s_req_valid && s_req_ready |-> !s_resp_valid && (pending_reg == '0))
-  else $error("tx: REQ taken while a RESP or ACK waited");
+  assert property (s_req_valid && s_req_ready |-> !choose_ack && !(s_resp_valid && resp_room))
+  else $error("tx: REQ header built while a RESP or ACK could be");
 
   a_resp_priority :
-  assert property (s_resp_valid && s_resp_ready |-> (pending_reg == '0))
-  else $error("tx: RESP taken while an ACK waited");
+  assert property (s_resp_valid && s_resp_ready |-> !choose_ack)
+  else $error("tx: RESP header built while an ACK could be");
 
-  // Header queues
-  a_inflight_bound :
-  assert property (inflight_reg <= 4'd8)
-  else $error("tx: more frames in flight than header entries");
+  a_ack_build :
+  assert property (ack_any && ack_room |-> choose_ack)
+  else $error("tx: pending ACK with room not built");
 
-  a_inflight_underflow :
-  assert property (pop |-> (inflight_reg != 4'd0) || accept)
-  else $error("tx: in-flight count underflow");
+  // Class order at every frame boundary
+  a_boundary_ack :
+  assert property (take_head && !ack_leave |->
+                   (pending_reg == '0) && (ack_count_reg == '0) && !ack_req_valid)
+  else $error("tx: data frame started while an ACK waited");
 
-  a_fields_room :
-  assert property (s2_valid_reg |-> fld_s_ready)
-  else $error("tx: header field queue overflow");
+  a_boundary_resp :
+  assert property (req_leave |-> (resp_count_reg == '0) && !s_resp_valid)
+  else $error("tx: REQ frame started while a RESP waited");
 
-  a_direct_pair :
-  assert property (!fld_valid |-> !csum_q_valid)
-  else $error("tx: checksum queued without its header fields");
+  // Class counts cover the build stages and the queues
+  a_ack_count :
+  assert property (ack_count_reg == ack_q_count + (s1_valid_reg && s1_type_reg == 2'd3) +
+                   (s2_valid_reg && s2_type_reg == 2'd3))
+  else $error("tx: ACK header count disagrees with the build stages and queue");
 
-  a_csum_room :
-  assert property (csum_valid |-> csum_s_ready)
-  else $error("tx: checksum queue overflow");
+  a_resp_count :
+  assert property (resp_count_reg == resp_q_count + (s1_valid_reg && s1_type_reg == 2'd2) +
+                   (s2_valid_reg && s2_type_reg == 2'd2))
+  else $error("tx: RESP header count disagrees with the build stages and queue");
 
-  a_pop_head :
-  assert property (pop |-> (fld_valid && csum_q_valid) || s2_valid_reg)
-  else $error("tx: frame popped without its header");
+  a_req_count :
+  assert property (req_count_reg == req_q_count + (s1_valid_reg && s1_type_reg == 2'd1) +
+                   (s2_valid_reg && s2_type_reg == 2'd1))
+  else $error("tx: REQ header count disagrees with the build stages and queue");
+
+  a_count_bound :
+  assert property (ack_count_reg <= 3'd4 && resp_count_reg <= 3'd4 && req_count_reg <= 3'd4)
+  else $error("tx: more headers of a class than its queue holds");
+
+  // One ACK in flight per peer, each marking its peer busy
+  a_ack_busy :
+  assert property ($countones(ack_busy_reg) == ack_count_reg)
+  else $error("tx: busy peers disagree with the ACK headers in flight");
+
+  // Queues: room on push, a head on leave
+  a_queue_room :
+  assert property ((ack_q_push |-> ack_q_s_ready) and (resp_q_push |-> resp_q_s_ready) and
+                   (req_q_push |-> req_q_s_ready))
+  else $error("tx: header queue overflow");
+
+  a_leave_head :
+  assert property ((ack_leave |-> ack_q_valid || (s2_valid_reg && s2_type_reg == 2'd3)) and
+                   (resp_leave |-> resp_q_valid || (s2_valid_reg && s2_type_reg == 2'd2)) and
+                   (req_leave |-> req_q_valid || (s2_valid_reg && s2_type_reg == 2'd1)))
+  else $error("tx: frame started without its header");
+
+  a_bypass_empty :
+  assert property ((s2_valid_reg && s2_type_reg == 2'd3 && ack_q_valid |-> ack_q_push) and
+                   (s2_valid_reg && s2_type_reg == 2'd2 && resp_q_valid |-> resp_q_push) and
+                   (s2_valid_reg && s2_type_reg == 2'd1 && req_q_valid |-> req_q_push))
+  else $error("tx: header passed its queue out of order");
 
   a_counters :
   assert property ($onehot0({cnt_tx_req, cnt_tx_resp, cnt_tx_ack}))
   else $error("tx: two frame counters in one cycle");
+
+  // ACK wait. Count the cycles from an ACK request to the first beat of the
+  // next ACK frame, leaving out MAC stalls and waits for a body beat of the
+  // frame in progress. The count is at most the beats of that frame not yet
+  // taken by the MAC plus ACK_WAIT.
+  localparam int ACK_WAIT = 4;
+  logic mac_in_frame;
+  logic ack_waiting;
+  int   ack_left;
+  int   beats_left;
+  logic stalled;
+  logic ack_start;
+
+  assign stalled = (m_axis_tx_tvalid && !m_axis_tx_tready) ||
+      (!first_beat && out_ready && need_body && !body_valid);
+  assign ack_start = m_axis_tx_tvalid && m_axis_tx_tready && !mac_in_frame &&
+      (m_axis_tx_tdata[42*8+:4] == 4'd3);
+  assign beats_left = int'(out_valid_reg) +
+      (first_beat ? 0 : int'(frame_beats_m1_reg) + 1 - int'(beat_reg));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      mac_in_frame <= 1'b0;
+      ack_waiting <= 1'b0;
+      ack_left <= 0;
+    end else begin
+      int   left;
+      logic waiting;
+      if (m_axis_tx_tvalid && m_axis_tx_tready) mac_in_frame <= !m_axis_tx_tlast;
+      waiting = ack_waiting && !ack_start;
+      left = ack_left - (stalled ? 0 : 1);
+      if (ack_req_valid) begin
+        if (!waiting || beats_left + ACK_WAIT - (stalled ? 0 : 1) < left)
+          left = beats_left + ACK_WAIT - (stalled ? 0 : 1);
+        waiting = 1'b1;
+      end
+      ack_waiting <= waiting;
+      ack_left <= left;
+    end
+  end
+
+  a_ack_wait :
+  assert property (ack_waiting && !ack_start && !stalled |-> ack_left > 0)
+  else $error("tx: ACK frame later than the frame in progress plus %0d cycles", ACK_WAIT);
 
 endmodule
 

@@ -12,6 +12,9 @@ module tb_tx_arb #(
   localparam int LIMIT_BYTES = 5120;
   // The window shows a completion this many cycles after its ACK request
   localparam int WINDOW_LAG = 2;
+  // Cycles from an ACK request to the first ACK beat, past the beats still to
+  // send of the frame in progress
+  localparam int ACK_WAIT = 4;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -160,6 +163,7 @@ module tb_tx_arb #(
   int unsigned covered[NUM_PEERS];
   int unsigned ack_frames[NUM_PEERS];
   bit throttle_history[longint];
+  bit resp_offer_history[longint];
   int unsigned update_peer[$];
   longint update_cycle[$];
 
@@ -169,8 +173,6 @@ module tb_tx_arb #(
   beat_t resp_beats[$];
   beat_t req_beats[$];
   int unsigned next_seq = 0;
-  int unsigned last_seq_out = 0;
-  bit any_seq_out = 0;
   byte unsigned rx_bytes[$];
   bit in_frame = 0;
   longint first_beat_cycle = 0;
@@ -184,9 +186,28 @@ module tb_tx_arb #(
   int unsigned coalesced = 0;
   frame_t pending_resp;
   frame_t pending_req;
+  int unsigned last_seq_class[4];
+  bit any_seq_class[4];
+
+  // ACK wait: outstanding request, cycles left to it, and the frame on the wire
+  bit ack_waiting = 0;
+  int ack_left = 0;
+  int unsigned worst_ack_wait = 0;
+  int unsigned ack_wait_used = 0;
+  int unsigned wire_beats = 0;
+  int unsigned wire_sent = 0;
+  int wire_kind = 0;
+  int directed_peer = -1;
+  bit directed_resp = 0;
+  longint directed_cycle = -1;
+  int directed_kind = 0;
+  int directed_target = 0;
+  int unsigned directed_hits = 0;
+  int fixed_bytes = 0;
 
   function automatic int unsigned random_bytes();
     int unsigned r;
+    if (fixed_bytes != 0) return fixed_bytes;
     r = $urandom_range(0, 99);
     if (r < 70) return 16 * $urandom_range(1, (max_bytes < 256 ? max_bytes : 256) / 16);
     if (r < 95 || max_bytes < 1024) return 16 * $urandom_range(1, max_bytes / 16);
@@ -229,8 +250,11 @@ module tb_tx_arb #(
     update_cycle.delete();
     in_frame = 0;
     offer_seen = 0;
+    ack_waiting = 0;
+    wire_beats = 0;
+    wire_sent = 0;
+    for (int k = 0; k < 4; k++) any_seq_class[k] = 0;
     last_end_cycle = -1;
-    any_seq_out = 0;
     for (int p = 0; p < NUM_PEERS; p++) begin
       ack_version[p] = 0;
       sack_history[p].delete();
@@ -248,7 +272,10 @@ module tb_tx_arb #(
     if (cycle > WATCHDOG) $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG);
   end
 
-  always @(posedge clk) throttle_history[cycle] = throttle;
+  always @(posedge clk) begin
+    throttle_history[cycle]   = throttle;
+    resp_offer_history[cycle] = s_resp_valid;
+  end
 
   // Peer table, window reads and ACK requests
   always @(posedge clk) begin
@@ -271,9 +298,13 @@ module tb_tx_arb #(
       ack_rd_sack <= 'x;
     end
     ack_req_valid <= 1'b0;
-    if (!rst && traffic_on && $urandom_range(0, 99) < p_ack) begin
+    if (!rst && (directed_peer >= 0 || (traffic_on && $urandom_range(0, 99) < p_ack))) begin
       int unsigned p;
-      if (rotate_acks) p = cycle % NUM_PEERS;
+      if (directed_peer >= 0) begin
+        p = directed_peer;
+        directed_peer = -1;
+        directed_cycle = cycle + 1;
+      end else if (rotate_acks) p = cycle % NUM_PEERS;
       else
         p = ($urandom_range(0, 1) == 0) ? $urandom_range(0, 3) : $urandom_range(0, NUM_PEERS - 1);
       update_peer.push_back(p);
@@ -317,14 +348,17 @@ module tb_tx_arb #(
         f.body = pending_req.body;
         f.accepted = cycle;
         f.seq = next_seq++;
-        check(!s_resp_valid, "REQ taken while a RESP was offered");
         req_accepted.push_back(f);
         push_beats(req_beats, f);
       end
 
       // Offer descriptors
       if (!(s_resp_valid && !s_resp_ready)) begin
-        if (traffic_on && $urandom_range(0, 99) < p_resp) begin
+        if (directed_resp || (traffic_on && $urandom_range(0, 99) < p_resp)) begin
+          if (directed_resp) begin
+            directed_resp  = 0;
+            directed_cycle = cycle + 1;
+          end
           pending_resp = random_frame(TYPE_RESP);
           s_resp_valid <= 1'b1;
           s_resp_peer <= 8'(pending_resp.peer);
@@ -375,6 +409,13 @@ module tb_tx_arb #(
     longint unsigned v = 0;
     for (int i = 0; i < n; i++) v = (v << 8) | rx_bytes[offset+i];
     return v;
+  endfunction
+
+  // Beats of a frame from the IPv4 total length of its first beat
+  function automatic int frame_beats(input logic [DATA_W-1:0] data);
+    int total;
+    total = {data[16*8+:8], data[17*8+:8]} + 14;
+    return (total + BEAT - 1) / BEAT;
   endfunction
 
   // Check one whole frame against the models
@@ -443,9 +484,10 @@ module tb_tx_arb #(
         if (req_accepted.size() == 0) return;
         f = req_accepted.pop_front();
       end
-      check(!any_seq_out || f.seq > last_seq_out, "frames out of acceptance order");
-      any_seq_out  = 1;
-      last_seq_out = f.seq;
+      check(!any_seq_class[kind] || f.seq > last_seq_class[kind],
+            "frames of one class out of acceptance order");
+      any_seq_class[kind]  = 1;
+      last_seq_class[kind] = f.seq;
       check(peer == f.peer, "destination of a data frame");
       check(be(48, 3) == f.psn, "PSN");
       check(rx_bytes[62] == f.records, "record count");
@@ -464,20 +506,26 @@ module tb_tx_arb #(
     // Every frame carries the ACK fields of its peer
     if (version > covered[peer]) covered[peer] = version;
 
-    // No ACK request older than a data frame may still be uncovered
+    // A data frame starts only once every earlier ACK request is covered and
+    // no RESP is waiting ahead of a REQ
     if (kind != TYPE_ACK) begin
       for (int p = 0; p < NUM_PEERS; p++) begin
         int unsigned older = 0;
         for (int i = 0; i < ack_req_cycle[p].size(); i++) begin
-          if (ack_req_cycle[p][i] < f.accepted) older++;
+          if (ack_req_cycle[p][i] < first_offer_cycle) older++;
         end
         check(covered[p] >= older, $sformatf(
-              "frame accepted at %0d passed %0d ACK requests of peer %0d",
-              f.accepted,
+              "frame started at %0d passed %0d ACK requests of peer %0d",
+              first_offer_cycle,
               older - covered[p],
               p
               ));
       end
+    end
+    if (kind == TYPE_REQ) begin
+      check(resp_accepted.size() == 0 || resp_accepted[0].accepted >= first_offer_cycle - 1,
+            "REQ frame started while an accepted RESP waited");
+      check(!resp_offer_history[first_offer_cycle-1], "REQ frame started while a RESP was offered");
     end
   endtask
 
@@ -495,8 +543,53 @@ module tb_tx_arb #(
         offer_seen  = 1;
         offer_cycle = cycle;
       end
+      // Check the ACK wait: cycles from a request to the next ACK first beat,
+      // leaving out stalls, against the beats left of the frame in progress
+      begin
+        bit stall;
+        bit ack_start;
+        int remaining;
+        stall = m_axis_tx_tvalid && !m_axis_tx_tready;
+        ack_start = m_axis_tx_tvalid && m_axis_tx_tready && !in_frame &&
+            (m_axis_tx_tdata[42*8+:4] == TYPE_ACK);
+        if (ack_waiting && ack_start) begin
+          if (ack_wait_used > worst_ack_wait) worst_ack_wait = ack_wait_used;
+          ack_waiting = 0;
+        end
+        if (ack_waiting && !stall) begin
+          check(ack_left > 0, $sformatf(
+                "ACK frame later than the bound (%0d cycles waited)", ack_wait_used));
+          ack_left--;
+          ack_wait_used++;
+        end
+        if (ack_req_valid) begin
+          if (in_frame) remaining = wire_beats - wire_sent;
+          else if (m_axis_tx_tvalid) remaining = frame_beats(m_axis_tx_tdata);
+          else remaining = 0;
+          if (!ack_waiting || remaining + ACK_WAIT - (stall ? 0 : 1) < ack_left) begin
+            if (!ack_waiting) ack_wait_used = stall ? 0 : 1;
+            ack_left = remaining + ACK_WAIT - (stall ? 0 : 1);
+          end
+          ack_waiting = 1;
+        end
+      end
       if (m_axis_tx_tvalid && m_axis_tx_tready) begin
         if (!in_frame) begin
+          wire_beats = frame_beats(m_axis_tx_tdata);
+          wire_sent  = 0;
+          wire_kind  = m_axis_tx_tdata[42*8+:4];
+          if (directed_cycle >= 0 && cycle > directed_cycle) begin
+            check(wire_kind == directed_kind, $sformatf(
+                  "frame of type %0d sent first after the directed request at %0d",
+                  wire_kind,
+                  directed_cycle
+                  ));
+            if (directed_kind == TYPE_ACK) begin
+              check(m_axis_tx_tdata[45*8+:8] == directed_target, "peer of the directed ACK");
+            end
+            directed_hits++;
+            directed_cycle = -1;
+          end
           first_beat_cycle = cycle;
           first_offer_cycle = offer_cycle;
           offer_seen = 0;
@@ -504,10 +597,11 @@ module tb_tx_arb #(
             int unsigned gap;
             gap = cycle - last_end_cycle - 1;
             if (gap > max_gap_saturated) max_gap_saturated = gap;
-            check(gap <= 1, $sformatf("%0d idle cycles between back-to-back frames", gap));
+            check(gap == 0, $sformatf("%0d idle cycles between back-to-back frames", gap));
           end
         end
         in_frame = !m_axis_tx_tlast;
+        wire_sent++;
         if (!m_axis_tx_tlast) check(&m_axis_tx_tkeep, "partial tkeep before the last beat");
         for (int j = 0; j < BEAT; j++)
         if (m_axis_tx_tkeep[j]) rx_bytes.push_back(m_axis_tx_tdata[j*8+:8]);
@@ -520,6 +614,24 @@ module tb_tx_arb #(
       m_axis_tx_tready <= ($urandom_range(0, 99) < p_ready);
     end
   end
+
+  // Raise an ACK request or offer a RESP while a REQ frame with at least four
+  // beats to go is on the wire, and expect that class next
+  task automatic directed_case(input int kind, input int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      do
+      @(posedge clk);
+      while (!(in_frame && wire_kind == TYPE_REQ && wire_beats - wire_sent >= 4));
+      directed_kind = kind;
+      if (kind == TYPE_ACK) begin
+        directed_target = $urandom_range(0, NUM_PEERS - 1);
+        directed_peer   = directed_target;
+      end else begin
+        directed_resp = 1;
+      end
+      do @(posedge clk); while (directed_peer >= 0 || directed_resp || directed_cycle >= 0);
+    end
+  endtask
 
   task automatic run_phase(input string name, input int cycles);
     $display("tx_arb: phase %s, %0d cycles", name, cycles);
@@ -597,6 +709,15 @@ module tb_tx_arb #(
     drain();
     final_checks("random mix");
 
+    // Light load, so that every class starts frames between the others
+    p_ack   = 2;
+    p_resp  = 4;
+    p_req   = 40;
+    p_ready = 90;
+    run_phase("light mix", 3000);
+    drain();
+    final_checks("light mix");
+
     // Reset in the middle of a frame, then start over
     p_ack = 5;
     p_resp = 30;
@@ -652,6 +773,22 @@ module tb_tx_arb #(
     drain();
     final_checks("short frames");
     $display("tx_arb: longest idle between saturated frames %0d cycles", max_gap_saturated);
+
+    // ACK requests and RESP offers behind back-to-back REQ frames
+    p_ack = 0;
+    p_resp = 0;
+    p_req = 100;
+    fixed_bytes = 1024;
+    traffic_on = 1;
+    directed_case(TYPE_ACK, 40);
+    directed_case(TYPE_RESP, 20);
+    traffic_on  = 0;
+    fixed_bytes = 0;
+    drain();
+    final_checks("directed");
+    check(directed_hits == 60, $sformatf("%0d of 60 directed cases seen", directed_hits));
+    $display("tx_arb: directed cases passed %0d, longest ACK wait %0d cycles", directed_hits,
+             worst_ack_wait);
 
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d of %0d checks failed", errors, checks);
