@@ -3,39 +3,43 @@ module mr_tx_arb_fv #(
     // Set to bound the ACK latency: the MAC and bodies never stall, bodies fit one beat
     parameter integer LIVE = 0
 ) (
-    input wire         clk,
-    input wire         rst,
-    input wire [ 15:0] peer_epoch,
-    input wire [ 47:0] peer_addr_mac,
-    input wire [ 31:0] peer_addr_ip,
-    input wire         ack_req_valid,
-    input wire [  7:0] ack_req_peer,
-    input wire [ 23:0] ack_rd_psn,
-    input wire [ 63:0] ack_rd_sack,
-    input wire         throttle,
-    input wire         s_resp_valid,
-    input wire [  7:0] s_resp_peer,
-    input wire [ 23:0] s_resp_psn,
-    input wire [  6:0] s_resp_records,
-    input wire [ 12:0] s_resp_bytes,
-    input wire         s_resp_body_valid,
-    input wire         s_req_valid,
-    input wire [  7:0] s_req_peer,
-    input wire [ 23:0] s_req_psn,
-    input wire [  6:0] s_req_records,
-    input wire [ 12:0] s_req_bytes,
-    input wire         s_req_body_valid,
-    input wire         m_axis_tx_tready,
-    input wire         pick
+    input wire        clk,
+    input wire        rst,
+    input wire        ack_req_valid,
+    input wire [ 7:0] ack_req_peer,
+    input wire        s_resp_valid,
+    input wire [ 7:0] s_resp_peer,
+    input wire [12:0] s_resp_bytes,
+    input wire        s_resp_body_valid,
+    input wire        s_req_valid,
+    input wire [ 7:0] s_req_peer,
+    input wire [12:0] s_req_bytes,
+    input wire        s_req_body_valid,
+    input wire        m_axis_tx_tready,
+    input wire        pick
 );
 
   localparam integer DATA_W = 512;
   localparam integer ACK_BOUND = 16;
+  localparam [8:0] ACK_WAIT = 9'd4;
   localparam [1:0] TYPE_REQ = 2'd1;
   localparam [1:0] TYPE_RESP = 2'd2;
   localparam [1:0] TYPE_ACK = 2'd3;
 
-  reg  [14:0] req_beats, resp_beats;
+  // Tie the header fields that no property reads to constants, which keeps
+  // the header queues out of the solver's way
+  wire [15:0] peer_epoch = 16'h0201;
+  wire [47:0] peer_addr_mac = 48'h02_00_00_00_00_01;
+  wire [31:0] peer_addr_ip = 32'h0a00_0001;
+  wire [23:0] ack_rd_psn = 24'd0;
+  wire [63:0] ack_rd_sack = 64'd0;
+  wire throttle = 1'b0;
+  wire [23:0] s_resp_psn = 24'd0;
+  wire [6:0] s_resp_records = 7'd1;
+  wire [23:0] s_req_psn = 24'd0;
+  wire [6:0] s_req_records = 7'd1;
+
+  reg [14:0] req_beats, resp_beats;
   wire [DATA_W-1:0] s_resp_body_data = {{(DATA_W - 16) {1'b0}}, resp_beats, 1'b1};
   wire [DATA_W-1:0] s_req_body_data = {{(DATA_W - 16) {1'b0}}, req_beats, 1'b0};
 
@@ -122,6 +126,26 @@ module mr_tx_arb_fv #(
     end
   end
 
+  // Hold each offer, with its fields, until it is taken
+  reg        resp_held;
+  reg        req_held;
+  reg [20:0] resp_fields;
+  reg [20:0] req_fields;
+
+  always @(posedge clk) begin
+    resp_held   <= !rst && s_resp_valid && !s_resp_ready;
+    req_held    <= !rst && s_req_valid && !s_req_ready;
+    resp_fields <= {s_resp_peer, s_resp_bytes};
+    req_fields  <= {s_req_peer, s_req_bytes};
+  end
+
+  always @(*) begin
+    if (!init && !rst) begin
+      if (resp_held) assume (s_resp_valid && {s_resp_peer, s_resp_bytes} == resp_fields);
+      if (req_held) assume (s_req_valid && {s_req_peer, s_req_bytes} == req_fields);
+    end
+  end
+
   // Number body beats per source
   wire resp_body_take = s_resp_body_valid && s_resp_body_ready;
   wire req_body_take = s_req_body_valid && s_req_body_ready;
@@ -136,64 +160,81 @@ module mr_tx_arb_fv #(
     end
   end
 
-  // Frames chosen and frames sent
-  wire resp_take = s_resp_valid && s_resp_ready;
-  wire req_take = s_req_valid && s_req_ready;
-  wire accept = dut.accept;
-  wire beat = m_axis_tx_tvalid && m_axis_tx_tready;
-  wire frame_end = beat && m_axis_tx_tlast;
-  reg [7:0] accepted, sent;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      accepted <= 8'd0;
-      sent     <= 8'd0;
-    end else begin
-      accepted <= accepted + accept;
-      sent     <= sent + frame_end;
-    end
-  end
-
-  // Follow one chosen frame onto the wire
-  reg        marked;
-  reg        mark_out;
-  reg [ 7:0] mark_index;
-  reg [ 1:0] mark_type;
-  reg [ 7:0] mark_peer;
-  reg [ 7:0] mark_beats;
-  reg [ 7:0] mark_beat;
-  reg [14:0] mark_body;
-
+  // Follow each header from its choice through the build stages
+  wire        resp_take = s_resp_valid && s_resp_ready;
+  wire        req_take = s_req_valid && s_req_ready;
+  wire        accept = dut.accept;
   wire [13:0] sel_last_byte = {1'b0, dut.sel_bytes} + 14'd63;
-  wire mark_on_wire = marked && !mark_out && (sent == mark_index);
-  wire [14:0] beat_body = m_axis_tx_tdata[15:1];
+  reg         b1_valid;
+  reg         b2_valid;
+  reg  [ 1:0] b1_type;
+  reg  [ 1:0] b2_type;
+  reg  [ 7:0] b1_peer;
+  reg  [ 7:0] b2_peer;
+  reg  [ 7:0] b1_beats_m1;
+  reg  [ 7:0] b2_beats_m1;
+  reg         b1_single;
+  reg         b2_single;
 
   always @(posedge clk) begin
     if (rst) begin
-      marked   <= 1'b0;
-      mark_out <= 1'b0;
+      b1_valid <= 1'b0;
+      b2_valid <= 1'b0;
     end else begin
-      if (accept && pick && !marked) begin
-        marked     <= 1'b1;
-        mark_index <= accepted;
-        mark_type  <= dut.sel_type;
-        mark_peer  <= dut.sel_peer;
-        mark_beats <= sel_last_byte[13:6] + 1'b1;
-        mark_beat  <= 8'd0;
-      end
-      if (mark_on_wire && beat) begin
-        mark_beat <= mark_beat + 1'b1;
-        if (mark_beat == 8'd1) mark_body <= beat_body;
-        if (m_axis_tx_tlast) mark_out <= 1'b1;
-      end
+      b1_valid <= accept;
+      b2_valid <= b1_valid;
+    end
+    b1_type <= dut.sel_type;
+    b1_peer <= dut.sel_peer;
+    b1_beats_m1 <= sel_last_byte[13:6];
+    b1_single <= (dut.sel_bytes == 13'd0);
+    b2_type <= b1_type;
+    b2_peer <= b1_peer;
+    b2_beats_m1 <= b1_beats_m1;
+    b2_single <= b1_single;
+  end
+
+  // Follow the frame taken at the head onto the wire
+  wire beat = m_axis_tx_tvalid && m_axis_tx_tready;
+  wire [7:0] beat_peer = m_axis_tx_tdata[45*8+:8];
+  wire [1:0] beat_type = m_axis_tx_tdata[42*8+:2];
+  wire [14:0] beat_body = m_axis_tx_tdata[15:1];
+  wire body_source_resp = m_axis_tx_tdata[0];
+  reg mac_in_frame;
+  reg [7:0] wire_beat;
+  reg [1:0] frame_type;
+  reg [7:0] frame_peer;
+  reg [7:0] frame_beats_m1;
+  reg [14:0] next_req_body;
+  reg [14:0] next_resp_body;
+
+  always @(posedge clk) begin
+    if (dut.take_head) begin
+      frame_type <= dut.next_type;
+      frame_peer <= dut.h_peer;
+      frame_beats_m1 <= dut.h_beats_m1;
     end
   end
 
-  // Follow one ACK request until a later frame to its peer is chosen
-  reg        ack_marked;
-  reg        ack_covered;
-  reg [ 7:0] ack_peer;
-  reg [ 7:0] ack_wait;
+  always @(posedge clk) begin
+    if (rst) begin
+      mac_in_frame <= 1'b0;
+      wire_beat <= 8'd0;
+      next_req_body <= 15'd0;
+      next_resp_body <= 15'd0;
+    end else if (beat) begin
+      mac_in_frame <= !m_axis_tx_tlast;
+      wire_beat <= m_axis_tx_tlast ? 8'd0 : wire_beat + 1'b1;
+      if (mac_in_frame && body_source_resp) next_resp_body <= beat_body + 1'b1;
+      if (mac_in_frame && !body_source_resp) next_req_body <= beat_body + 1'b1;
+    end
+  end
+
+  // Follow one ACK request until an ACK frame to its peer is chosen after it
+  reg       ack_marked;
+  reg       ack_covered;
+  reg [7:0] ack_peer;
+  reg [7:0] ack_wait;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -206,49 +247,115 @@ module mr_tx_arb_fv #(
         ack_peer   <= ack_req_peer;
       end
     end else if (!ack_covered) begin
-      if (accept && dut.sel_peer == ack_peer) ack_covered <= 1'b1;
+      if (accept && dut.sel_type == TYPE_ACK && dut.sel_peer == ack_peer) ack_covered <= 1'b1;
       else ack_wait <= ack_wait + 1'b1;
     end
   end
 
+  // Count the cycles from each ACK request to the next ACK first beat, leaving
+  // out MAC stalls and waits for a body beat of the frame in progress
+  wire stalled = (m_axis_tx_tvalid && !m_axis_tx_tready) ||
+      (!dut.first_beat && dut.out_ready && dut.need_body && !dut.body_valid);
+  wire ack_start = beat && !mac_in_frame && (beat_type == TYPE_ACK);
+  wire [8:0] beats_left = {8'd0, dut.out_valid_reg} + (dut.first_beat ? 9'd0 :
+      {1'b0, dut.frame_beats_m1_reg} + 9'd1 - {1'b0, dut.beat_reg});
+  wire [8:0] new_left = beats_left + ACK_WAIT - {8'd0, !stalled};
+  reg ack_waiting;
+  reg [8:0] ack_left;
+  wire [8:0] old_left = ack_left - {8'd0, !stalled};
+  wire still_waiting = ack_waiting && !ack_start;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ack_waiting <= 1'b0;
+      ack_left <= 9'd0;
+    end else begin
+      ack_waiting <= still_waiting || ack_req_valid;
+      if (ack_req_valid && (!still_waiting || new_left < old_left)) ack_left <= new_left;
+      else ack_left <= old_left;
+    end
+  end
+
   // Remember the output beat
-  reg          prev_live;
-  reg          prev_stall;
-  reg [DATA_W:0] prev_beat;
+  reg prev_live;
+  reg prev_stall;
+  reg [32:0] prev_beat;
+  // Compare the bits that the other properties read, so that the rest of the
+  // header falls out of the proof. Simulation checks every bit.
+  wire [32:0] beat_seen = {
+    m_axis_tx_tlast, m_axis_tx_tdata[45*8+:8], m_axis_tx_tdata[42*8+:8], m_axis_tx_tdata[15:0]
+  };
 
   always @(posedge clk) begin
     prev_live  <= !rst;
     prev_stall <= m_axis_tx_tvalid && !m_axis_tx_tready;
-    prev_beat  <= {m_axis_tx_tlast, m_axis_tx_tdata};
+    prev_beat  <= beat_seen;
   end
+
+  // Classes of the build stages and the queues
+  wire s1_ack = dut.s1_valid_reg && dut.s1_type_reg == TYPE_ACK;
+  wire s1_resp = dut.s1_valid_reg && dut.s1_type_reg == TYPE_RESP;
+  wire s1_req = dut.s1_valid_reg && dut.s1_type_reg == TYPE_REQ;
+  wire s2_ack = dut.s2_valid_reg && dut.s2_type_reg == TYPE_ACK;
+  wire s2_resp = dut.s2_valid_reg && dut.s2_type_reg == TYPE_RESP;
+  wire s2_req = dut.s2_valid_reg && dut.s2_type_reg == TYPE_REQ;
 
   always @(posedge clk) begin
     if (!init && !rst) begin
-      // Choice order: ACK, then RESP, then REQ
-      if (resp_take) assert (!dut.ack_any);
-      if (req_take) assert (!dut.ack_any && !s_resp_valid);
-      if (dut.ack_any && dut.room) assert (accept && dut.sel_type == TYPE_ACK);
+      // Build order: ACK, then RESP, then REQ, each while its class has room
+      if (resp_take) assert (!(dut.ack_any && dut.ack_room));
+      if (req_take) assert (!(dut.ack_any && dut.ack_room) && !(s_resp_valid && dut.resp_room));
+      if (dut.ack_any && dut.ack_room) assert (accept && dut.sel_type == TYPE_ACK);
       assert (!(resp_take && req_take));
-      assert (accepted - sent <= 8'd9);
+
+      // Class order at every frame boundary
+      if (dut.take_head && dut.next_type != TYPE_ACK)
+        assert (dut.pending_reg == 2'b00 && dut.ack_count_reg == 3'd0 && !ack_req_valid);
+      if (dut.take_head && dut.next_type == TYPE_REQ)
+        assert (dut.resp_count_reg == 3'd0 && !s_resp_valid);
+
+      // A chosen header reaches the build stage two cycles later with its class,
+      // peer and length
+      assert (dut.s2_valid_reg == b2_valid);
+      if (b2_valid) begin
+        assert (dut.s2_type_reg == b2_type && dut.s2_peer_reg == b2_peer);
+        assert (dut.s2_beats_m1_reg == b2_beats_m1 && dut.s2_single_reg == b2_single);
+      end
+
+      // Each class counts its headers in build and queued, at most four
+      assert (dut.ack_count_reg == dut.ack_q_count + s1_ack + s2_ack);
+      assert (dut.resp_count_reg == dut.resp_q_count + s1_resp + s2_resp);
+      assert (dut.req_count_reg == dut.req_q_count + s1_req + s2_req);
+      assert (dut.ack_count_reg <= 3'd4 && dut.resp_count_reg <= 3'd4 && dut.req_count_reg <= 3'd4);
+
+      // A header from the build stage is queued behind older ones of its class,
+      // and a class starts from its queue head while the queue holds one
+      if (s2_ack && dut.ack_q_valid) assert (dut.ack_q_push);
+      if (s2_resp && dut.resp_q_valid) assert (dut.resp_q_push);
+      if (s2_req && dut.req_q_valid) assert (dut.req_q_push);
+      if (dut.ack_leave) assert (dut.ack_q_valid || s2_ack);
+      if (dut.resp_leave) assert (dut.resp_q_valid || s2_resp);
+      if (dut.req_leave) assert (dut.req_q_valid || s2_req);
 
       // The stream holds a stalled beat
-      if (prev_live && prev_stall) assert (m_axis_tx_tvalid && {m_axis_tx_tlast, m_axis_tx_tdata} == prev_beat);
+      if (prev_live && prev_stall) assert (m_axis_tx_tvalid && beat_seen == prev_beat);
 
-      // The chosen frame goes out whole: its header, then its own body beats in order
-      if (marked && !mark_out) assert (mark_index - sent <= 8'd9);
-      if (mark_on_wire && beat) begin
-        assert (m_axis_tx_tlast == (mark_beat + 1'b1 == mark_beats));
-        if (mark_beat == 8'd0) begin
-          assert (m_axis_tx_tdata[45*8+:8] == mark_peer);
-          assert (m_axis_tx_tdata[42*8+:8] == {4'd1, 2'b00, mark_type});
+      // The frame taken at the head goes out whole: its header, then body beats
+      // of its own source in order, and tlast on its last beat only
+      if (beat) begin
+        assert (m_axis_tx_tlast == (wire_beat == frame_beats_m1));
+        if (!mac_in_frame) begin
+          assert (beat_type == frame_type && beat_peer == frame_peer);
         end else begin
-          assert (m_axis_tx_tdata[0] == (mark_type == TYPE_RESP));
-          assert (mark_type != TYPE_ACK);
-          if (mark_beat > 8'd1) assert (beat_body == mark_body + mark_beat - 8'd1);
+          assert (frame_type != TYPE_ACK && body_source_resp == (frame_type == TYPE_RESP));
+          assert (beat_body == (body_source_resp ? next_resp_body : next_req_body));
         end
       end
 
-      // An ACK request is covered in time
+      // The next ACK frame starts within the frame in progress plus ACK_WAIT cycles
+      if (ack_waiting && !ack_start && !stalled) assert (ack_left != 9'd0);
+
+      // An ACK request is carried by an ACK frame to its peer in time
       if (LIVE != 0) assert (ack_wait <= ACK_BOUND);
     end
   end

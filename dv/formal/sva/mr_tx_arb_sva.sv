@@ -1,35 +1,51 @@
 // TX arbiter properties
 module mr_tx_arb_sva #(
     parameter integer DATA_W = 512,
+    parameter integer NUM_PEERS = 2,
+    parameter integer BEATS_W = 14 - $clog2(DATA_W / 8),
     parameter integer ACK_BOUND = 400
 ) (
-    input logic              clk,
-    input logic              rst,
-    input logic              ack_req_valid,
-    input logic [       7:0] ack_req_peer,
-    input logic              s_resp_valid,
-    input logic              s_resp_ready,
-    input logic              s_req_valid,
-    input logic              s_req_ready,
-    input logic              s_resp_body_valid,
-    input logic              s_resp_body_ready,
-    input logic              s_req_body_valid,
-    input logic              s_req_body_ready,
-    input logic [DATA_W-1:0] m_axis_tx_tdata,
-    input logic              m_axis_tx_tvalid,
-    input logic              m_axis_tx_tready,
-    input logic              m_axis_tx_tlast,
-    input logic              accept,
-    input logic              ack_any,
-    input logic              room,
-    input logic [       1:0] sel_type,
-    input logic [       7:0] sel_peer,
-    input logic [      12:0] sel_bytes
+    input logic                 clk,
+    input logic                 rst,
+    input logic                 ack_req_valid,
+    input logic [          7:0] ack_req_peer,
+    input logic                 s_resp_valid,
+    input logic                 s_resp_ready,
+    input logic                 s_req_valid,
+    input logic                 s_req_ready,
+    input logic                 s_resp_body_valid,
+    input logic                 s_resp_body_ready,
+    input logic                 s_req_body_valid,
+    input logic                 s_req_body_ready,
+    input logic [   DATA_W-1:0] m_axis_tx_tdata,
+    input logic                 m_axis_tx_tvalid,
+    input logic                 m_axis_tx_tready,
+    input logic                 m_axis_tx_tlast,
+    input logic                 accept,
+    input logic                 ack_any,
+    input logic                 ack_room,
+    input logic                 resp_room,
+    input logic [          1:0] sel_type,
+    input logic [          7:0] sel_peer,
+    input logic [         12:0] sel_bytes,
+    input logic [NUM_PEERS-1:0] pending_reg,
+    input logic [          2:0] ack_count_reg,
+    input logic [          2:0] resp_count_reg,
+    input logic                 take_head,
+    input logic [          1:0] next_type,
+    input logic                 first_beat,
+    input logic                 out_valid_reg,
+    input logic                 out_ready,
+    input logic                 need_body,
+    input logic                 body_valid,
+    input logic [  BEATS_W-1:0] beat_reg,
+    input logic [  BEATS_W-1:0] frame_beats_m1_reg
 );
 
   localparam logic [1:0] TYPE_REQ = 2'd1;
   localparam logic [1:0] TYPE_RESP = 2'd2;
   localparam logic [1:0] TYPE_ACK = 2'd3;
+  localparam int ACK_WAIT = 4;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -43,52 +59,68 @@ module mr_tx_arb_sva #(
   assign req_take = s_req_valid && s_req_ready;
   assign beat = m_axis_tx_tvalid && m_axis_tx_tready;
 
-  // Model chosen frames in order and the beat within the frame on the wire
+  // Model chosen frames in order per class and the frame on the wire
   typedef struct {
-    logic [1:0] kind;
     logic [7:0] peer;
     int beats;
   } frame_t;
-  frame_t chosen[$];
+  frame_t chosen[4][$];
   frame_t head;
+  logic [1:0] wire_kind;
+  logic [1:0] kind;
   int beat_index;
   logic [14:0] next_body[4];
   logic [1:0] body_kind;
 
   always_comb begin
-    head = (chosen.size() > 0) ? chosen[0] : '{2'd0, 8'd0, 0};
+    kind = (beat_index == 0) ? m_axis_tx_tdata[42*8+:2] : wire_kind;
+    head = (chosen[kind].size() > 0) ? chosen[kind][0] : '{8'd0, 0};
     body_kind = m_axis_tx_tdata[0] ? TYPE_RESP : TYPE_REQ;
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      chosen.delete();
+      for (int k = 0; k < 4; k++) chosen[k].delete();
       beat_index <= 0;
       for (int k = 0; k < 4; k++) next_body[k] <= 15'd0;
     end else begin
       if (beat) begin
         beat_index <= m_axis_tx_tlast ? 0 : beat_index + 1;
-        if (m_axis_tx_tlast) void'(chosen.pop_front());
+        wire_kind  <= kind;
+        if (m_axis_tx_tlast && chosen[kind].size() > 0) void'(chosen[kind].pop_front());
         if (beat_index > 0) next_body[body_kind] <= m_axis_tx_tdata[15:1] + 1'b1;
       end
-      if (accept) chosen.push_back('{sel_type, sel_peer, (int'(sel_bytes) + 63) / 64 + 1});
+      if (accept) chosen[sel_type].push_back('{sel_peer, (int'(sel_bytes) + 63) / 64 + 1});
     end
   end
 
-  // Choice order: ACK, then RESP, then REQ
+  // Build order: ACK, then RESP, then REQ, each while its class has room
   a_priority :
-  assert property ((resp_take |-> !ack_any) and (req_take |-> !ack_any && !s_resp_valid) and
-                   (ack_any && room |-> accept && sel_type == TYPE_ACK))
+  assert property ((resp_take |-> !(ack_any && ack_room)) and
+                   (req_take |-> !(ack_any && ack_room) && !(s_resp_valid && resp_room)) and
+                   (ack_any && ack_room |-> accept && sel_type == TYPE_ACK))
     checks++;
   else begin
     failures++;
-    $error("tx arbiter: choice out of priority order");
+    $error("tx arbiter: header built out of priority order");
+  end
+
+  // Class order at every frame boundary
+  a_boundary :
+  assert property ((take_head && next_type != TYPE_ACK |->
+                    pending_reg == '0 && ack_count_reg == '0 && !ack_req_valid) and
+                   (take_head && next_type == TYPE_REQ |-> resp_count_reg == '0 && !s_resp_valid))
+    checks++;
+  else begin
+    failures++;
+    $error("tx arbiter: frame started while a higher class waited");
   end
 
   // The stream holds a stalled beat
   a_hold :
-  assert property (m_axis_tx_tvalid && !m_axis_tx_tready |=>
-                   m_axis_tx_tvalid && $stable({m_axis_tx_tlast, m_axis_tx_tdata}))
+  assert property (m_axis_tx_tvalid && !m_axis_tx_tready |=> m_axis_tx_tvalid && $stable(
+      {m_axis_tx_tlast, m_axis_tx_tdata}
+  ))
     checks++;
   else begin
     failures++;
@@ -97,52 +129,87 @@ module mr_tx_arb_sva #(
 
   // Each frame goes out whole: header, then its own body beats in order, tlast at its end
   a_header :
-  assert property (beat && beat_index == 0 |-> chosen.size() > 0 &&
-                   m_axis_tx_tdata[45*8+:8] == head.peer &&
-                   m_axis_tx_tdata[42*8+:8] == {4'd1, 2'b00, head.kind})
+  assert property (beat && beat_index == 0 |-> kind != 2'd0 && chosen[kind].size() > 0 &&
+                   m_axis_tx_tdata[45*8+:8] == head.peer)
     checks++;
   else begin
     failures++;
-    $error("tx arbiter: header for peer %0d type %0d, expected %0d %0d",
-           m_axis_tx_tdata[45*8+:8], m_axis_tx_tdata[42*8+:2], head.peer, head.kind);
+    $error("tx arbiter: header for peer %0d type %0d, expected peer %0d", m_axis_tx_tdata[45*8+:8],
+           kind, head.peer);
   end
 
   a_body :
-  assert property (beat && beat_index > 0 |-> head.kind != TYPE_ACK && body_kind == head.kind &&
+  assert property (beat && beat_index > 0 |-> kind != TYPE_ACK && body_kind == kind &&
                    m_axis_tx_tdata[15:1] == next_body[body_kind])
     checks++;
   else begin
     failures++;
     $error("tx arbiter: body beat %0d of source %0d inside a frame of type %0d",
-           m_axis_tx_tdata[15:1], body_kind, head.kind);
+           m_axis_tx_tdata[15:1], body_kind, kind);
   end
 
   a_last :
-  assert property (beat |-> m_axis_tx_tlast == (beat_index + 1 == head.beats))
-    checks++;
+  assert property (beat |-> m_axis_tx_tlast == (beat_index + 1 == head.beats)) checks++;
   else begin
     failures++;
     $error("tx arbiter: tlast on beat %0d of %0d", beat_index, head.beats);
   end
 
-  // Every ACK request is covered by a later frame to its peer
+  // Every ACK request is carried by a later ACK frame to its peer
   property p_ack_covered;
     logic [7:0] peer;
-    (ack_req_valid, peer = ack_req_peer) |-> ##[1:ACK_BOUND] (accept && sel_peer == peer);
+    (ack_req_valid,
+    peer = ack_req_peer
+    ) |-> ##[1:ACK_BOUND] (accept && sel_type == TYPE_ACK && sel_peer == peer);
   endproperty
 
   a_ack_covered :
-  assert property (p_ack_covered)
-    checks++;
+  assert property (p_ack_covered) checks++;
   else begin
     failures++;
-    $error("tx arbiter: ACK request not covered within %0d cycles", ACK_BOUND);
+    $error("tx arbiter: ACK request not carried within %0d cycles", ACK_BOUND);
+  end
+
+  // The next ACK frame starts within the beats left of the frame in progress
+  // plus ACK_WAIT cycles, leaving out MAC stalls and body waits
+  logic stalled, ack_start, ack_waiting;
+  int beats_left, ack_left;
+
+  assign stalled = (m_axis_tx_tvalid && !m_axis_tx_tready) ||
+      (!first_beat && out_ready && need_body && !body_valid);
+  assign ack_start = beat && beat_index == 0 && m_axis_tx_tdata[42*8+:2] == TYPE_ACK;
+  assign beats_left = int'(out_valid_reg) +
+      (first_beat ? 0 : int'(frame_beats_m1_reg) + 1 - int'(beat_reg));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ack_waiting <= 1'b0;
+      ack_left <= 0;
+    end else begin
+      int   left;
+      logic waiting;
+      waiting = ack_waiting && !ack_start;
+      left = ack_left - (stalled ? 0 : 1);
+      if (ack_req_valid) begin
+        if (!waiting || beats_left + ACK_WAIT - (stalled ? 0 : 1) < left)
+          left = beats_left + ACK_WAIT - (stalled ? 0 : 1);
+        waiting = 1'b1;
+      end
+      ack_waiting <= waiting;
+      ack_left <= left;
+    end
+  end
+
+  a_ack_wait :
+  assert property (ack_waiting && !ack_start && !stalled |-> ack_left > 0) checks++;
+  else begin
+    failures++;
+    $error("tx arbiter: ACK frame later than the frame in progress plus %0d cycles", ACK_WAIT);
   end
 
 endmodule
 
 bind mr_tx_arb mr_tx_arb_sva #(
-    .DATA_W(DATA_W)
-) u_tx_arb_sva (
-    .*
-);
+    .DATA_W(DATA_W),
+    .NUM_PEERS(NUM_PEERS)
+) u_tx_arb_sva (.*);
