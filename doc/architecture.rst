@@ -292,12 +292,34 @@ response it pulses ``land_done_*``. Atomic results go to commit on
 TX arbiter (``mr_tx_arb``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Chooses between whole frames: ACK, then RESP, then REQ. ACK requests set a
-pending bit per peer. Any frame sent to a peer clears that peer's pending
-bit, because every frame carries the ACK fields. For the chosen frame it
-reads the peer's MAC and IP and the receive window's ACK state, builds the
-64-byte header with its IPv4 checksum, and streams header and body with no
-gap. In the 512-bit build the header is exactly the first beat.
+Builds frame headers in a shared two-stage pipeline and chooses the class of
+each frame at the frame boundary. ACK requests set a pending bit per peer.
+The build stage takes one header a cycle, an ACK for a pending peer first,
+then a RESP, then a REQ, each while its class holds fewer than four headers.
+For each header it reads the peer's MAC and IP and the receive window's ACK
+state and computes the IPv4 checksum. Finished headers wait in one
+four-entry queue per class, and a class whose queue is empty sends straight
+from the build stage, so a lone frame's first beat leaves three cycles after
+its descriptor is offered.
+
+When the frame on the wire has loaded its last beat, the next frame is taken
+from the highest class that claims the boundary. ACK claims it while a
+request arrives, a peer is pending or an ACK header is in build or queued,
+and RESP while a descriptor is offered or a RESP header is in build or
+queued. A claiming class whose header is not yet built holds the stream
+idle, which costs at most three cycles and keeps a long lower-class frame
+from starting ahead of it. An ACK request therefore waits for the beats left
+of the frame on the wire and at most four cycles, as ``doc/interface.rst``
+states. Headers and bodies of one class leave in order, and the header and
+body stream with no gap.
+
+Picking an ACK clears the peer's pending bit and marks the peer busy until
+that ACK's first beat leaves. A busy peer is not picked again, so requests
+that arrive while its ACK waits gather into one later ACK, which reads the
+window after them. A request in the cycle its peer is picked keeps its bit.
+Data frames carry the ACK fields of their peer but do not clear the bit,
+because they can wait behind higher classes after their header is built. In
+the 512-bit build the header is exactly the first beat.
 
 Memory port (``mr_axi_port``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
