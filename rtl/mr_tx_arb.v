@@ -499,7 +499,6 @@ module mr_tx_arb #(
   wire load = out_ready && head_valid && (!wait_body || body_valid);
   wire take_body = load && need_body;
   wire take_head = load && first_beat;
-  wire frame_end = load && last_beat;
 
   assign ack_leave = take_head && (next_type == TYPE_ACK);
   assign resp_leave = take_head && (next_type == TYPE_RESP);
@@ -617,8 +616,7 @@ module mr_tx_arb #(
 
   // Leave body last flags and queue status to the assertions
   wire unused_status = &{1'b0, s_resp_body_last, s_req_body_last, s1_body_round[BEAT_LOG2-1:0],
-      frame_end, ack_q_s_ready, resp_q_s_ready, req_q_s_ready, ack_q_count, resp_q_count,
-      req_q_count};
+      ack_q_s_ready, resp_q_s_ready, req_q_s_ready, ack_q_count, resp_q_count, req_q_count};
 
   assign cnt_tx_req = cnt_req_reg;
   assign cnt_tx_resp = cnt_resp_reg;
