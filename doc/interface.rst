@@ -518,7 +518,8 @@ the TX arbiter). Count the cycles from that cycle to the cycle in which the
 MAC takes the first beat of the next ACK frame, leaving out every cycle in
 which ``tvalid`` is high and ``tready`` low. The count is at most R + 4,
 where R is the number of beats of the frame in progress that the MAC had not
-yet taken when the request arrived (0 between frames). A frame is at most
+taken before that cycle, counting a first beat already presented (0 between
+frames). A frame is at most
 5,184 bytes, or 81 beats of 64 bytes, so the count never exceeds 85.
 
 That ACK frame can be for another peer. Each ACK frame for another peer that
