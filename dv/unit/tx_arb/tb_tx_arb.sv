@@ -787,7 +787,7 @@ module tb_tx_arb #(
     drain();
     final_checks("directed");
     check(directed_hits == 60, $sformatf("%0d of 60 directed cases seen", directed_hits));
-    $display("tx_arb: directed cases passed %0d, longest ACK wait %0d cycles", directed_hits,
+    $display("tx_arb: directed cases seen %0d, longest ACK wait %0d cycles", directed_hits,
              worst_ack_wait);
 
     if (errors == 0 && checks > 0) $display("TEST PASSED");
