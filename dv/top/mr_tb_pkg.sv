@@ -633,6 +633,8 @@ package mr_tb_pkg;
     bit answered;
   endclass
 
+  `include "mr_fault_switch.svh"
+
   //--------------------------------------------------------------------------
   // Switch, wire monitor and capture
   //--------------------------------------------------------------------------
@@ -650,6 +652,8 @@ package mr_tb_pkg;
     int duplicates_made[MAX_NODES];
     frame captured[$];
     int capture_mask[MAX_NODES];
+    fault_switch faults = new();
+    bit reanswers[MAX_NODES][NUM_PEERS];
 
     // Configuration shadows
     bit [47:0] own_mac[MAX_NODES];
@@ -829,6 +833,10 @@ package mr_tb_pkg;
       end
       if (hold_pair[node][dst]) begin
         held.push_back(f);
+        return;
+      end
+      if (faults.active(node, dst)) begin
+        faults.accept(node, dst, f, cycle);
         return;
       end
       rx_queue[dst].push_back(f);
@@ -1066,9 +1074,12 @@ package mr_tb_pkg;
       if (outstanding[requester][node][i].psn == psn && outstanding[requester][node][i].has_get)
         s = outstanding[requester][node][i];
       if (s == null) begin
-        check(lenient[requester][node], {tag, ": answers an outstanding REQ"});
+        check(lenient[requester][node] || reanswers[requester][node], {
+              tag, ": answers an outstanding REQ"});
         return;
       end
+      // A duplicated REQ that completed is answered again
+      if (s.answered && reanswers[requester][node]) return;
       check(!s.answered, {tag, ": first RESP for the REQ"});
       check(f.b[62] == s.get_records, {tag, ": one RESP record per GET record"});
       begin
@@ -1117,7 +1128,7 @@ package mr_tb_pkg;
           int d = psn_diff(ack_psn, s.psn);
           bit covered = (d >= 1 && d < 24'h80_0000);
           int bit_index = psn_diff(s.psn, ack_psn) - 1;
-          if (bit_index >= 0 && bit_index < 64 && sack[63-bit_index]) covered = 1;
+          if (bit_index >= 0 && bit_index < 64 && sack[bit_index]) covered = 1;
           if (covered && !s.has_get) covered_frames.push_back(s);
         end
         foreach (covered_frames[i]) answer(requester, node, covered_frames[i]);

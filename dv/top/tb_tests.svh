@@ -1044,6 +1044,8 @@ endtask
 
 `include "tb_review_tests.svh"
 
+`include "tb_fault_tests.svh"
+
 task automatic run_test(string name);
   case (name)
     "put_get": test_put_get();
@@ -1077,6 +1079,12 @@ task automatic run_test(string name);
     "late_dup_put": test_late_dup_put();
     "dup_back_to_back": test_dup_back_to_back();
     "late_dup_wrap": test_late_dup_wrap();
+    "ack_priority": test_ack_priority();
+    "fault_dup": test_fault_dup();
+    "fault_reorder": test_fault_reorder();
+    "fault_delay": test_fault_delay();
+    "fault_mix": test_fault_mix();
+    "fault_drop": test_fault_drop();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
