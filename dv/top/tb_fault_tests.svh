@@ -32,6 +32,7 @@ class ack_wait;
   int other_peers;
   int stale_frames;
   bit done;
+  bit over;
 endclass
 
 //----------------------------------------------------------------------------
@@ -220,7 +221,8 @@ function automatic int ack_remaining(int node, ack_wait a);
 endfunction
 
 function automatic void ack_over(int node, ack_wait a, string what, int count, int bound);
-  ack_over_bound[node]++;
+  if (!a.over) ack_over_bound[node]++;
+  a.over = 1;
   if (count - bound > ack_worst_excess[node]) ack_worst_excess[node] = count - bound;
   if (ack_over_bound[node] <= REPORT_LIMIT)
     $display(
@@ -289,6 +291,7 @@ function automatic void ack_request(int node, int peer, longint unsigned stamp);
   a.other_peers = 0;
   a.stale_frames = 0;
   a.done = 0;
+  a.over = 0;
   ack_requests[node]++;
   ack_open[node].push_back(a);
 endfunction
@@ -472,16 +475,17 @@ function automatic void fence_held(tracked_request r, int node, longint unsigned
   foreach (unseen_in_epoch[requester][e]) begin
     if (e >= r.w.epoch || unseen_in_epoch[requester][e] == 0) continue;
     fence_breaks++;
-    check(0, $sformatf(
-          "node %0d written at cycle %0d for %s of epoch %0d while %0d requests of epoch %0d are unanswered at node %0d",
-          node,
-          stamp,
-          r.w.describe(),
-          r.w.epoch,
-          unseen_in_epoch[requester][e],
-          e,
-          requester
-          ));
+    if (fence_breaks <= REPORT_LIMIT)
+      check(0, $sformatf(
+            "node %0d written at cycle %0d for %s of epoch %0d while %0d requests of epoch %0d are unanswered at node %0d",
+            node,
+            stamp,
+            r.w.describe(),
+            r.w.epoch,
+            unseen_in_epoch[requester][e],
+            e,
+            requester
+            ));
   end
 endfunction
 
@@ -774,7 +778,7 @@ task automatic wait_switch_quiet(int limit = 200000);
     for (int n = 0; n < NODES; n++)
     sent -= net.tx_frames[n][FT_REQ] + net.tx_frames[n][FT_RESP] + net.tx_frames[n][FT_ACK];
     if (sent == 0 && net.faults.idle() && net.rx_queue[0].size() == 0 &&
-      net.rx_queue[NODES-1].size() == 0)
+        net.rx_queue[NODES-1].size() == 0)
       quiet++;
     else quiet = 0;
   end
@@ -788,7 +792,7 @@ task automatic check_fault_counters(string label, bit ordered);
     int duplicates;
     hosts[n].read_counters(values);
     duplicates = values[CNT_RX_DUP_REQ] + values[CNT_RX_EXECUTING] + values[CNT_RX_DUP_NO_SPACE] +
-      values[CNT_RX_OUT_OF_WINDOW];
+        values[CNT_RX_OUT_OF_WINDOW];
     $display(
         "[%0t] %s: node %0d received %0d REQ copies (%0d of answered frames, %0d with GETs), RX_DUP_REQ %0d, RX_EXECUTING %0d, RX_DUP_NO_SPACE %0d, RX_OUT_OF_WINDOW %0d",
         $time, label, n, req_copies[n], req_copies_done[n], get_copies[n], values[CNT_RX_DUP_REQ],
@@ -814,7 +818,7 @@ task automatic check_fault_counters(string label, bit ordered);
           "%s: node %0d RX_DUP_NO_SPACE only for copies with GETs", label, n));
     check(
         resp_again[n] <= get_copies[n] &&
-            resp_again[n] + values[CNT_RX_DUP_NO_SPACE] >= get_copies_done[n],
+              resp_again[n] + values[CNT_RX_DUP_NO_SPACE] >= get_copies_done[n],
         $sformatf(
         "%s: node %0d read GETs again for copies of answered frames (%0d RESPs again, %0d such copies)",
         label,
@@ -954,5 +958,5 @@ endtask
 
 // No retransmission yet: a dropped frame leaves its requests without a CQE
 task automatic test_fault_drop();
-  fault_rounds("fault_drop", 10, 0, 0, 0, 1, 400, 40000);
+  fault_rounds("fault_drop", 10, 0, 0, 0, 1, 400, 20000);
 endtask
