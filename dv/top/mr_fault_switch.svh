@@ -114,7 +114,7 @@ class fault_switch;
       if (lanes[s][d].size() == 0) continue;
       keep.delete();
       blocked = 0;
-      foreach (lanes[s][d][i]) begin
+      for (int i = 0; i < lanes[s][d].size(); i++) begin
         e = lanes[s][d][i];
         if (e.passes_left > 0 && cycle >= e.deadline) e.passes_left = 0;
         if (blocked || e.passes_left > 0 || e.due > cycle) begin

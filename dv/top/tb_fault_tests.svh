@@ -190,8 +190,8 @@ function automatic int header_field(logic [511:0] data, int offset, int bytes);
   return value;
 endfunction
 
-function automatic void append_beat(ref frame current, input int node, input logic [511:0] data,
-                                    input logic [63:0] keep, input longint unsigned stamp);
+function automatic frame append_beat(frame current, int node, logic [511:0] data,
+                                     logic [63:0] keep, longint unsigned stamp);
   int count;
   int base;
   count = 0;
@@ -204,6 +204,7 @@ function automatic void append_beat(ref frame current, input int node, input log
   base = current.b.size();
   current.b = new[base + count] (current.b);
   for (int i = 0; i < count; i++) current.b[base+i] = data[i*8+:8];
+  return current;
 endfunction
 
 //----------------------------------------------------------------------------
@@ -300,7 +301,7 @@ endfunction
 function automatic void ack_frame_left(int node, int dst, int ack_psn, bit [63:0] sack,
                                        longint unsigned stamp);
   ack_wait keep[$];
-  foreach (ack_open[node][i]) begin
+  for (int i = 0; i < ack_open[node].size(); i++) begin
     ack_wait a;
     a = ack_open[node][i];
     ack_frame_seen(node, a, dst, a.target < 0 || ack_covers(ack_psn, sack, a.target), stamp);
@@ -424,7 +425,7 @@ function automatic void frame_arrived(int node, frame f, longint unsigned stamp)
   end
 
   // Requests the requester now knows to be answered
-  foreach (unseen[node][src][i]) begin
+  for (int i = 0; i < unseen[node][src].size(); i++) begin
     tracked_frame t;
     t = unseen[node][src][i];
     if ((!t.has_get && ack_covers(
@@ -471,9 +472,11 @@ endfunction
 
 function automatic void fence_held(tracked_request r, int node, longint unsigned stamp);
   int requester;
-  requester = r.w.node;
-  foreach (unseen_in_epoch[requester][e]) begin
-    if (e >= r.w.epoch || unseen_in_epoch[requester][e] == 0) continue;
+  int open_epochs[int];
+  requester   = r.w.node;
+  open_epochs = unseen_in_epoch[requester];
+  foreach (open_epochs[e]) begin
+    if (e >= r.w.epoch || open_epochs[e] == 0) continue;
     fence_breaks++;
     if (fence_breaks <= REPORT_LIMIT)
       check(0, $sformatf(
@@ -482,7 +485,7 @@ function automatic void fence_held(tracked_request r, int node, longint unsigned
             stamp,
             r.w.describe(),
             r.w.epoch,
-            unseen_in_epoch[requester][e],
+            open_epochs[e],
             e,
             requester
             ));
@@ -496,14 +499,15 @@ function automatic void write_beat(int node, longint unsigned line, bit [63:0] s
   if (!in_request_area(node, line * 64)) return;
   if (put_lines[node].exists(line)) candidates = put_lines[node][line];
   if (land_lines[node].exists(line))
-    foreach (land_lines[node][line][i]) candidates.push_back(land_lines[node][line][i]);
+    for (int i = 0; i < land_lines[node][line].size(); i++)
+    candidates.push_back(land_lines[node][line][i]);
   foreach (claimed[b]) claimed[b] = 0;
   foreach (candidates[i]) begin
     tracked_request r;
-    r = candidates[i];
     longint unsigned start;
     bit touched;
-    start   = (r.w.opcode == OP_PUT) ? r.w.raddr : r.w.laddr;
+    r = candidates[i];
+    start = (r.w.opcode == OP_PUT) ? r.w.raddr : r.w.laddr;
     touched = 0;
     for (int b = 0; b < 64; b++) begin
       longint unsigned addr;
@@ -559,7 +563,8 @@ always @(negedge clk) begin
     if (mon_tx_valid[n] && mon_tx_ready[n]) begin
       if (mon_tx_beats[n] == 0) frame_started(n, mon_tx_data[n], net.cycle);
       mon_tx_beats[n]++;
-      append_beat(mon_tx_frame[n], n, mon_tx_data[n], mon_tx_keep[n], net.cycle);
+      mon_tx_frame[n] =
+          append_beat(mon_tx_frame[n], n, mon_tx_data[n], mon_tx_keep[n], net.cycle);
       if (mon_tx_last[n]) begin
         mon_tx_total[n][mon_tx_id[n]] = mon_tx_beats[n];
         mon_tx_open[n] = 0;
@@ -589,7 +594,8 @@ always @(negedge clk) begin
 
     // RX stream
     if (mon_rx_valid[n] && mon_rx_ready[n]) begin
-      append_beat(mon_rx_frame[n], n, mon_rx_data[n], mon_rx_keep[n], net.cycle);
+      mon_rx_frame[n] =
+          append_beat(mon_rx_frame[n], n, mon_rx_data[n], mon_rx_keep[n], net.cycle);
       if (mon_rx_last[n]) begin
         frame_arrived(n, mon_rx_frame[n], net.cycle);
         mon_rx_frame[n] = null;
@@ -728,8 +734,8 @@ function automatic void check_round(string label);
   wrong_writes = 0;
   foreach (fault_items[i]) begin
     tracked_request r;
-    r = fault_items[i];
     int bad;
+    r = fault_items[i];
     if (!r.w.done || r.w.status_seen != ST_OK) continue;
     if (!r.seen) begin
       unseen_count++;
