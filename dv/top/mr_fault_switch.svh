@@ -25,6 +25,7 @@ class fault_switch;
   // Frames per direction, and frames ready for each destination
   fault_entry lanes[MAX_NODES][MAX_NODES][$];
   frame released[MAX_NODES][$];
+  int waiting;
 
   // Counts per direction
   int accepted[MAX_NODES][MAX_NODES];
@@ -99,6 +100,7 @@ class fault_switch;
         reordered[src][dst]++;
       end
       lanes[src][dst].push_back(e);
+      waiting++;
     end
   endfunction
 
@@ -109,6 +111,7 @@ class fault_switch;
     fault_entry keep[$];
     fault_entry e;
     bit blocked;
+    if (waiting == 0) return;
     for (int s = 0; s < MAX_NODES; s++)
     for (int d = 0; d < MAX_NODES; d++) begin
       if (lanes[s][d].size() == 0) continue;
@@ -123,6 +126,7 @@ class fault_switch;
           continue;
         end
         released[d].push_back(e.f);
+        waiting--;
         foreach (keep[k]) begin
           if (keep[k].passes_left > 0) begin
             keep[k].passes_left--;
@@ -136,9 +140,7 @@ class fault_switch;
   endfunction
 
   function bit idle();
-    for (int s = 0; s < MAX_NODES; s++)
-    for (int d = 0; d < MAX_NODES; d++) if (lanes[s][d].size() > 0) return 0;
-    return 1;
+    return waiting == 0;
   endfunction
 
   function string summary(int src, int dst);

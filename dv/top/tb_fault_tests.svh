@@ -536,8 +536,8 @@ endfunction
 // The monitor process
 //----------------------------------------------------------------------------
 always @(negedge clk) begin
-  for (int n = 0; n < NODES; n++) begin
-    if (mon_rst[n] || !fault_monitor_on) begin
+  for (int n = 0; n < NODES && fault_monitor_on; n++) begin
+    if (mon_rst[n]) begin
       mon_tx_frame[n] = null;
       mon_rx_frame[n] = null;
       mon_tx_open[n]  = 0;
@@ -606,10 +606,12 @@ end
 
 // Move frames the switch released into the MAC queues
 always @(negedge clk) begin
-  net.faults.tick(net.cycle);
-  for (int n = 0; n < NODES; n++)
-  while (net.faults.released[n].size() > 0)
-  net.rx_queue[n].push_back(net.faults.released[n].pop_front());
+  if (!net.faults.idle()) begin
+    net.faults.tick(net.cycle);
+    for (int n = 0; n < NODES; n++)
+    while (net.faults.released[n].size() > 0)
+    net.rx_queue[n].push_back(net.faults.released[n].pop_front());
+  end
 end
 
 //----------------------------------------------------------------------------
