@@ -338,12 +338,11 @@ module mr_rel_ring #(
 
   // Retire pushes: a flush frame at once, a ring frame from the decision stage
   assign ret_push_valid = frm_to_retire || dq_retire;
-  assign ret_push_head = frm_to_retire ? s_frm_head_slot : dq_desc[D_HEAD+:SLOT_W];
-  assign ret_push_count = frm_to_retire ? s_frm_count : dq_desc[D_COUNT+:MR_REC_CNT_W];
-  assign ret_push_resp = frm_to_retire ? s_frm_resp_records : dq_desc[D_RESP+:MR_REC_CNT_W];
-  assign ret_push_epoch = frm_to_retire ? s_frm_epoch : dq_desc[D_EPOCH+:MR_FEPOCH_W];
-  assign ret_push_peer = frm_to_retire ? s_frm_peer : {{(8 - PEER_W) {1'b0}}, dq_peer};
-  assign ret_push_down = frm_to_retire || down_retire;
+  assign {ret_push_head, ret_push_count, ret_push_resp, ret_push_epoch, ret_push_peer,
+          ret_push_down} = frm_to_retire ?
+      {s_frm_head_slot, s_frm_count, s_frm_resp_records, s_frm_epoch, s_frm_peer, 1'b1} :
+      {dq_desc[D_HEAD+:SLOT_W], dq_desc[D_COUNT+:MR_REC_CNT_W], dq_desc[D_RESP+:MR_REC_CNT_W],
+       dq_desc[D_EPOCH+:MR_FEPOCH_W], {{(8 - PEER_W) {1'b0}}, dq_peer}, down_retire};
 
   // RESP check result
   reg rchk_rvalid_reg;
