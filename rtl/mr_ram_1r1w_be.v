@@ -4,7 +4,8 @@ module mr_ram_1r1w_be #(
     parameter integer DEPTH = 256,
     parameter integer ADDR_W = 8,
     parameter integer FLOP_MAX_BITS = 4096,
-    parameter integer IN_REG = 0
+    parameter integer IN_REG = 0,
+    parameter integer RD_IN_REG = IN_REG
 ) (
     input wire clk,
 
@@ -37,10 +38,11 @@ module mr_ram_1r1w_be #(
       end
 
       mr_ram_tile_array #(
-          .WIDTH (WIDTH),
-          .DEPTH (DEPTH),
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH),
           .ADDR_W(ADDR_W),
-          .IN_REG(IN_REG)
+          .IN_REG(IN_REG),
+          .RD_IN_REG(RD_IN_REG)
       ) u_array (
           .clk(clk),
           .wr_en(wr_en),
@@ -67,32 +69,41 @@ module mr_ram_1r1w_be #(
         reg [ADDR_W-1:0] wr_addr_reg;
         reg [WIDTH-1:0] wr_data_reg;
         reg [WIDTH/8-1:0] wr_be_reg;
-        reg rd_en_reg;
-        reg [ADDR_W-1:0] rd_addr_reg;
 
-        // Register both ports, as the tiles do. The enables follow the
+        // Register the write port, as the tiles do. The enable follows the
         // user's reset one cycle late and the array holds no reset state, so
-        // they take no reset.
+        // it takes no reset.
         always @(posedge clk) begin
           wr_en_reg   <= wr_en;
           wr_addr_reg <= wr_addr;
           wr_data_reg <= wr_data;
           wr_be_reg   <= wr_be;
-          rd_en_reg   <= rd_en;
-          rd_addr_reg <= rd_addr;
         end
 
         assign mem_wr_en   = wr_en_reg;
         assign mem_wr_addr = wr_addr_reg;
         assign mem_wr_data = wr_data_reg;
         assign mem_wr_be   = wr_be_reg;
-        assign mem_rd_en   = rd_en_reg;
-        assign mem_rd_addr = rd_addr_reg;
       end else begin : g_in_wire
         assign mem_wr_en   = wr_en;
         assign mem_wr_addr = wr_addr;
         assign mem_wr_data = wr_data;
         assign mem_wr_be   = wr_be;
+      end
+
+      if (RD_IN_REG != 0) begin : g_rd_reg
+        reg rd_en_reg;
+        reg [ADDR_W-1:0] rd_addr_reg;
+
+        // Register the read port
+        always @(posedge clk) begin
+          rd_en_reg   <= rd_en;
+          rd_addr_reg <= rd_addr;
+        end
+
+        assign mem_rd_en   = rd_en_reg;
+        assign mem_rd_addr = rd_addr_reg;
+      end else begin : g_rd_wire
         assign mem_rd_en   = rd_en;
         assign mem_rd_addr = rd_addr;
       end

@@ -1,9 +1,10 @@
 // RAM array from register-file tiles
 module mr_ram_tile_array #(
-    parameter integer WIDTH  = 32,
-    parameter integer DEPTH  = 256,
+    parameter integer WIDTH = 32,
+    parameter integer DEPTH = 256,
     parameter integer ADDR_W = 8,
-    parameter integer IN_REG = 0
+    parameter integer IN_REG = 0,
+    parameter integer RD_IN_REG = IN_REG
 ) (
     input wire clk,
 
@@ -96,59 +97,80 @@ module mr_ram_tile_array #(
     if (IN_REG != 0) begin : g_in_reg
       reg [ROW_W-1:0] wr_data_reg;
       reg [ROW_W-1:0] wr_mask_reg;
-      reg rd_en_in_reg;
-      reg [SEL_W-1:0] rd_tile_in_reg;
-      reg [LANE_W-1:0] rd_lane_in_reg;
 
-      // Register the data, the mask and the read selects once. The enables
-      // follow the user's reset one cycle late and the tiles hold no reset
-      // state, so they take no reset.
+      // Register the data and the mask once
       always @(posedge clk) begin
         wr_data_reg <= row_data;
         wr_mask_reg <= row_mask;
-        rd_en_in_reg <= rd_en;
-        rd_tile_in_reg <= rd_tile[SEL_W-1:0];
-        rd_lane_in_reg <= rd_lane;
       end
 
       assign pin_wr_data = wr_data_reg;
       assign pin_wr_mask = wr_mask_reg;
-      assign sel_rd_en   = rd_en_in_reg;
-      assign sel_rd_tile = rd_tile_in_reg;
-      assign sel_rd_lane = rd_lane_in_reg;
 
-      // Copy the addresses and enables for every group of macros. The copies
-      // are equal, so they are kept apart from each other in synthesis, which
-      // would otherwise merge them back into one register of high fan-out.
+      // Copy the write address and enables for every group of macros. The
+      // copies are equal, so they are kept apart from each other in
+      // synthesis, which would otherwise merge them back into one register of
+      // high fan-out. The enables follow the user's reset one cycle late and
+      // the tiles hold no reset state, so they take no reset.
       for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
         reg [  ROW_TILES-1:0] wr_en_reg;
         reg [TILE_ADDR_W-1:0] wr_addr_reg;
-        reg [  ROW_TILES-1:0] rd_en_reg;
-        reg [TILE_ADDR_W-1:0] rd_addr_reg;
 
         (* keep *)
         always @(posedge clk) begin
           wr_en_reg   <= tile_wr_en;
           wr_addr_reg <= wr_row[TILE_ADDR_W-1:0];
-          rd_en_reg   <= tile_rd_en;
-          rd_addr_reg <= rd_row[TILE_ADDR_W-1:0];
         end
 
         assign pin_wr_en[copy*ROW_TILES+:ROW_TILES] = wr_en_reg;
         assign pin_wr_addr[copy*TILE_ADDR_W+:TILE_ADDR_W] = wr_addr_reg;
-        assign pin_rd_en[copy*ROW_TILES+:ROW_TILES] = rd_en_reg;
-        assign pin_rd_addr[copy*TILE_ADDR_W+:TILE_ADDR_W] = rd_addr_reg;
       end
     end else begin : g_in_wire
       assign pin_wr_data = row_data;
       assign pin_wr_mask = row_mask;
+
+      for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+        assign pin_wr_en[copy*ROW_TILES+:ROW_TILES] = tile_wr_en;
+        assign pin_wr_addr[copy*TILE_ADDR_W+:TILE_ADDR_W] = wr_row[TILE_ADDR_W-1:0];
+      end
+    end
+
+    if (RD_IN_REG != 0) begin : g_rd_reg
+      reg rd_en_in_reg;
+      reg [SEL_W-1:0] rd_tile_in_reg;
+      reg [LANE_W-1:0] rd_lane_in_reg;
+
+      // Register the read selects once
+      always @(posedge clk) begin
+        rd_en_in_reg   <= rd_en;
+        rd_tile_in_reg <= rd_tile[SEL_W-1:0];
+        rd_lane_in_reg <= rd_lane;
+      end
+
+      assign sel_rd_en   = rd_en_in_reg;
+      assign sel_rd_tile = rd_tile_in_reg;
+      assign sel_rd_lane = rd_lane_in_reg;
+
+      // Copy the read address and enables for every group of macros
+      for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+        reg [  ROW_TILES-1:0] rd_en_reg;
+        reg [TILE_ADDR_W-1:0] rd_addr_reg;
+
+        (* keep *)
+        always @(posedge clk) begin
+          rd_en_reg   <= tile_rd_en;
+          rd_addr_reg <= rd_row[TILE_ADDR_W-1:0];
+        end
+
+        assign pin_rd_en[copy*ROW_TILES+:ROW_TILES] = rd_en_reg;
+        assign pin_rd_addr[copy*TILE_ADDR_W+:TILE_ADDR_W] = rd_addr_reg;
+      end
+    end else begin : g_rd_wire
       assign sel_rd_en   = rd_en;
       assign sel_rd_tile = rd_tile[SEL_W-1:0];
       assign sel_rd_lane = rd_lane;
 
       for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
-        assign pin_wr_en[copy*ROW_TILES+:ROW_TILES] = tile_wr_en;
-        assign pin_wr_addr[copy*TILE_ADDR_W+:TILE_ADDR_W] = wr_row[TILE_ADDR_W-1:0];
         assign pin_rd_en[copy*ROW_TILES+:ROW_TILES] = tile_rd_en;
         assign pin_rd_addr[copy*TILE_ADDR_W+:TILE_ADDR_W] = rd_row[TILE_ADDR_W-1:0];
       end

@@ -52,19 +52,17 @@ module mr_tx_build #(
     end
   endfunction
 
-  // Image reads in record order, markers ride the same three-cycle pipe
+  // Image reads in record order, markers ride the same two-cycle pipe
   wire r_marker = s_rec_data[REC_W-1];
   wire [SLOT_W-1:0] r_slot = s_rec_data[REC_W-1-1-FRAME_W-:SLOT_W];
   wire [IMG_ADDR_W:0] img_count;
   reg pipe1_valid;
   reg pipe2_valid;
-  reg pipe3_valid;
-  reg pipe3_marker;
+  reg pipe2_marker;
   reg [META_W-1:0] pipe1_meta;
   reg [META_W-1:0] pipe2_meta;
-  reg [META_W-1:0] pipe3_meta;
 
-  wire [2:0] inflight = {2'd0, pipe1_valid} + {2'd0, pipe2_valid} + {2'd0, pipe3_valid};
+  wire [2:0] inflight = {2'd0, pipe1_valid} + {2'd0, pipe2_valid};
   wire space_ok = ({1'b0, img_count} + {{(IMG_ADDR_W - 1) {1'b0}}, inflight}) < (1 << IMG_ADDR_W);
 
   assign m_img_valid = s_rec_valid && !r_marker && space_ok;
@@ -76,21 +74,18 @@ module mr_tx_build #(
     if (rst) begin
       pipe1_valid <= 1'b0;
       pipe2_valid <= 1'b0;
-      pipe3_valid <= 1'b0;
     end else begin
       pipe1_valid <= rec_accept;
       pipe2_valid <= pipe1_valid;
-      pipe3_valid <= pipe2_valid;
     end
     pipe1_meta   <= s_rec_data;
     pipe2_meta   <= pipe1_meta;
-    pipe3_meta   <= pipe2_meta;
-    pipe3_marker <= pipe2_meta[META_W-1];
+    pipe2_marker <= pipe1_meta[META_W-1];
   end
 
   wire img_valid;
   wire img_direct;
-  wire [IMG_W-1:0] img_in = {pipe3_meta, pipe3_marker ? 1024'd0 : img_rdata};
+  wire [IMG_W-1:0] img_in = {pipe2_meta, pipe2_marker ? 1024'd0 : img_rdata};
   wire [IMG_W-1:0] img_fifo_word;
   wire [IMG_W-1:0] img_word = img_valid ? img_fifo_word : img_in;
   wire img_pop;
@@ -109,7 +104,7 @@ module mr_tx_build #(
   ) u_img_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(pipe3_valid && !img_direct),
+      .s_valid(pipe2_valid && !img_direct),
       .s_ready(img_s_ready),
       .s_data(img_in[IMG_W-1:512]),
       .m_valid(img_valid),
@@ -125,7 +120,7 @@ module mr_tx_build #(
   ) u_img_lo_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(pipe3_valid && !img_direct),
+      .s_valid(pipe2_valid && !img_direct),
       .s_ready(img_lo_s_ready),
       .s_data(img_in[511:0]),
       .m_valid(img_lo_valid),
@@ -236,14 +231,14 @@ module mr_tx_build #(
   // Send the read request of the next record as it loads, while the writer
   // owes none. Its header writes do not touch the payload bytes, and the
   // marker still loads only after every header of the frame is written.
-  wire q_present = img_valid || pipe3_valid;
+  wire q_present = img_valid || pipe2_valid;
   wire q_req_need = q_marker || (q_put && !q_inline);
   wire w_free = !w_valid_reg || (w_written && !w_owed_reg);
   wire q_req_valid = q_present && q_req_need && w_free;
 
   // Load the writer straight from the image return when nothing waits
   assign img_pop = img_valid && (!w_valid_reg || w_complete);
-  assign img_direct = !img_valid && pipe3_valid && (!w_valid_reg || w_complete);
+  assign img_direct = !img_valid && pipe2_valid && (!w_valid_reg || w_complete);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -299,8 +294,7 @@ module mr_tx_build #(
   assign m_req_valid = (w_valid_reg && w_owed_reg) || q_req_valid;
   assign m_req_data = (w_valid_reg && w_owed_reg) ? w_req_reg : q_req_word;
 
-  assign busy = s_rec_valid || pipe1_valid || pipe2_valid || pipe3_valid || img_valid ||
-      w_valid_reg;
+  assign busy = s_rec_valid || pipe1_valid || pipe2_valid || img_valid || w_valid_reg;
 
   // Status kept for the bound checks
   wire unused_ok = &{1'b0, img_rvalid, img_s_ready, img_lo_s_ready, img_lo_valid, img_lo_count,

@@ -46,29 +46,33 @@ module mr_wqe_store #(
   assign s_rd1_ready = 1'b1;
   assign s_rd0_ready = !s_rd1_valid;
 
-  wire                  rd0_accept = s_rd0_valid && !s_rd1_valid;
-  wire                  rd1_accept = s_rd1_valid;
+  wire                   rd0_accept = s_rd0_valid && !s_rd1_valid;
+  wire                   rd1_accept = s_rd1_valid;
 
-  wire [    SLOT_W-1:0] rd0_slot = s_rd0_slot & ring_mask;
-  wire [    SLOT_W-1:0] rd1_slot = s_rd1_slot & ring_mask;
-  wire [    SLOT_W-1:0] wr_slot = img_wr_slot & ring_mask;
+  wire [     SLOT_W-1:0] rd0_slot = s_rd0_slot & ring_mask;
+  wire [     SLOT_W-1:0] rd1_slot = s_rd1_slot & ring_mask;
+  wire [     SLOT_W-1:0] wr_slot = img_wr_slot & ring_mask;
 
-  // Read pipeline, rvalid three cycles after the request: the banks register
-  // their inputs, then read, then the rotated blocks are registered
-  reg                   rd0_stage1_reg;
-  reg                   rd1_stage1_reg;
-  reg                   rd0_stage2_reg;
-  reg                   rd1_stage2_reg;
-  reg  [    BANK_W-1:0] rd0_bank_reg;
-  reg  [    BANK_W-1:0] rd1_bank_reg;
-  reg  [    BANK_W-1:0] rd0_bank2_reg;
-  reg  [    BANK_W-1:0] rd1_bank2_reg;
-  reg                   rd0_valid_reg;
-  reg                   rd1_valid_reg;
-  reg  [        1023:0] rd0_data_reg;
-  reg  [         255:0] rd1_data_reg;
+  // Read pipeline, rvalid two cycles after the request. The banks register
+  // only their write port, because the fetcher writes a block long before any
+  // read of it, so a read goes to the macros in its own cycle.
+  reg                    rd0_stage1_reg;
+  reg                    rd1_stage1_reg;
+  reg  [     BANK_W-1:0] rd0_bank_reg;
+  reg  [     BANK_W-1:0] rd1_bank_reg;
+  reg                    rd0_valid_reg;
+  reg                    rd1_valid_reg;
+  reg  [         1023:0] rd0_data_reg;
+  reg  [          255:0] rd1_data_reg;
 
-  wire [MR_BLOCK_W-1:0] bank_rd_data                             [0:BANKS-1];
+  wire [ MR_BLOCK_W-1:0] bank_rd_data                             [0:BANKS-1];
+
+  // Bank ports seen by the bound checks
+  wire [      BANKS-1:0] bank_wr_en;
+  wire [BANKS*ROW_W-1:0] bank_wr_row;
+  wire [      BANKS-1:0] bank_rd_en;
+  wire [      BANKS-1:0] bank_rd_head;
+  wire [BANKS*ROW_W-1:0] bank_rd_row;
 
   genvar b;
   generate
@@ -95,10 +99,11 @@ module mr_wqe_store #(
       wire rd_en = rd1_hit || (rd0_accept && ({1'b0, rd0_offset} < WQE_LIMIT));
 
       mr_ram_1r1w #(
-          .WIDTH (MR_BLOCK_W),
-          .DEPTH (ROWS),
+          .WIDTH(MR_BLOCK_W),
+          .DEPTH(ROWS),
           .ADDR_W(ROW_W),
-          .IN_REG(1)
+          .IN_REG(1),
+          .RD_IN_REG(0)
       ) u_bank (
           .clk(clk),
           .wr_en(wr_en),
@@ -108,6 +113,12 @@ module mr_wqe_store #(
           .rd_addr(rd_row),
           .rd_data(bank_rd_data[b])
       );
+
+      assign bank_wr_en[b] = wr_en;
+      assign bank_wr_row[b*ROW_W+:ROW_W] = wr_row;
+      assign bank_rd_en[b] = rd_en;
+      assign bank_rd_head[b] = rd1_hit || (rd0_accept && (rd0_offset == {BANK_W{1'b0}}));
+      assign bank_rd_row[b*ROW_W+:ROW_W] = rd_row;
     end
   endgenerate
 
@@ -118,7 +129,7 @@ module mr_wqe_store #(
 
   always @(*) begin
     for (k = 0; k < WQE_BLOCKS; k = k + 1) begin
-      rd0_bank = rd0_bank2_reg + k[BANK_W-1:0];
+      rd0_bank = rd0_bank_reg + k[BANK_W-1:0];
       rd0_rotated[k*MR_BLOCK_W+:MR_BLOCK_W] = bank_rd_data[rd0_bank];
     end
   end
@@ -126,27 +137,21 @@ module mr_wqe_store #(
   always @(posedge clk) begin
     if (rd0_accept) rd0_bank_reg <= rd0_slot[BANK_W-1:0];
     if (rd1_accept) rd1_bank_reg <= rd1_slot[BANK_W-1:0];
-    rd0_bank2_reg <= rd0_bank_reg;
-    rd1_bank2_reg <= rd1_bank_reg;
-    if (rd0_stage2_reg) rd0_data_reg <= rd0_rotated;
-    if (rd1_stage2_reg) rd1_data_reg <= bank_rd_data[rd1_bank2_reg];
+    if (rd0_stage1_reg) rd0_data_reg <= rd0_rotated;
+    if (rd1_stage1_reg) rd1_data_reg <= bank_rd_data[rd1_bank_reg];
   end
 
   always @(posedge clk) begin
     if (rst) begin
       rd0_stage1_reg <= 1'b0;
       rd1_stage1_reg <= 1'b0;
-      rd0_stage2_reg <= 1'b0;
-      rd1_stage2_reg <= 1'b0;
       rd0_valid_reg  <= 1'b0;
       rd1_valid_reg  <= 1'b0;
     end else begin
       rd0_stage1_reg <= rd0_accept;
       rd1_stage1_reg <= rd1_accept;
-      rd0_stage2_reg <= rd0_stage1_reg;
-      rd1_stage2_reg <= rd1_stage1_reg;
-      rd0_valid_reg  <= rd0_stage2_reg;
-      rd1_valid_reg  <= rd1_stage2_reg;
+      rd0_valid_reg  <= rd0_stage1_reg;
+      rd1_valid_reg  <= rd1_stage1_reg;
     end
   end
 
@@ -154,5 +159,8 @@ module mr_wqe_store #(
   assign rd0_rdata  = rd0_data_reg;
   assign rd1_rvalid = rd1_valid_reg;
   assign rd1_rdata  = rd1_data_reg;
+
+  // Bank ports kept for the bound checks
+  wire unused_ok = &{1'b0, bank_wr_en, bank_wr_row, bank_rd_en, bank_rd_head, bank_rd_row};
 
 endmodule

@@ -24,7 +24,10 @@ module mr_sq_fetch_chk #(
     input logic beat_last,
     input logic [DATA_W/256-1:0] lane_push,
     input logic [DATA_W/256-1:0] lane_ready,
-    input logic [6:0] reserved
+    input logic [6:0] reserved,
+    input logic img_wr_valid,
+    input logic [SLOT_W-1:0] img_wr_slot,
+    input logic [DATA_W/256-1:0] img_wr_block_en
 );
 
   localparam int BEAT_BYTES = DATA_W / 8;
@@ -76,6 +79,32 @@ module mr_sq_fetch_chk #(
       m_wqe_header
   ));
 
+  // A header is offered only once every block of its WQE has been written in
+  // an earlier cycle. The image registers its write port and not its read
+  // port, so a block written in the cycle of the offer would be missed by a
+  // read in the next cycle.
+  function automatic logic wqe_written(
+      input logic [3:0] size_log2, input logic [SLOT_W-1:0] slot, input logic [7:0] field,
+      input logic wr_valid, input logic [SLOT_W-1:0] wr_slot,
+      input logic [DATA_W/256-1:0] wr_block_en);
+    logic [SLOT_W-1:0] mask;
+    logic [SLOT_W-1:0] blocks;
+    logic [SLOT_W-1:0] offset;
+    mask = ~({SLOT_W{1'b1}} << size_log2);
+    blocks = (field >= 8'd1 && field <= 8'd4) ? SLOT_W'(field) : SLOT_W'(1);
+    wqe_written = 1'b0;
+    for (int j = 0; j < DATA_W / 256; j++) begin
+      offset = (wr_slot + SLOT_W'(j) - slot) & mask;
+      if (wr_valid && wr_block_en[j] && offset < blocks) wqe_written = 1'b1;
+    end
+  endfunction
+
+  a_wqe_written :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wqe_valid |-> !wqe_written(
+      cfg_sq_size_log2, m_wqe_slot, m_wqe_header[16+:8], img_wr_valid, img_wr_slot, img_wr_block_en
+  ));
+
 endmodule
 
 bind mr_sq_fetch mr_sq_fetch_chk #(
@@ -103,5 +132,8 @@ bind mr_sq_fetch mr_sq_fetch_chk #(
     .beat_last(beat_last),
     .lane_push(hdr_found & {(DATA_W / 256) {wr_valid_reg}}),
     .lane_ready(lane_ready),
-    .reserved(reserved_reg)
+    .reserved(reserved_reg),
+    .img_wr_valid(img_wr_valid),
+    .img_wr_slot(img_wr_slot),
+    .img_wr_block_en(img_wr_block_en)
 );

@@ -453,34 +453,29 @@ module tb_packer;
   end
 
   // ------------------------------------------------------------------
-  // WQE image port: data three cycles after the accepted read
+  // WQE image port: data two cycles after the accepted read
   // ------------------------------------------------------------------
   logic img_p1_valid;
   logic [SLOT_W-1:0] img_p1_slot;
   logic img_p2_valid;
   logic [SLOT_W-1:0] img_p2_slot;
-  logic img_p3_valid;
-  logic [SLOT_W-1:0] img_p3_slot;
 
   always @(posedge clk) begin
     if (rst) begin
       img_p1_valid <= 1'b0;
       img_p2_valid <= 1'b0;
-      img_p3_valid <= 1'b0;
       m_img_ready  <= 1'b0;
     end else begin
       img_p1_valid <= m_img_valid && m_img_ready;
       img_p2_valid <= img_p1_valid;
-      img_p3_valid <= img_p2_valid;
       m_img_ready  <= rate_mode ? 1'b1 : ($urandom_range(0, 7) != 0);
     end
     img_p1_slot <= m_img_slot;
     img_p2_slot <= img_p1_slot;
-    img_p3_slot <= img_p2_slot;
   end
 
-  assign img_rvalid = img_p3_valid;
-  always_comb img_rdata = img_p3_valid ? image_of(img_p3_slot) : '0;
+  assign img_rvalid = img_p2_valid;
+  always_comb img_rdata = img_p2_valid ? image_of(img_p2_slot) : '0;
 
   // ------------------------------------------------------------------
   // Memory read slave, out of order between IDs

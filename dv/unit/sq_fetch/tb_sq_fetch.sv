@@ -8,7 +8,7 @@ module tb_sq_fetch #(
 
   localparam int BPB = DATA_W / 256;
   // Image read latency in cycles
-  localparam int IMG_LATENCY = 3;
+  localparam int IMG_LATENCY = 2;
   int WATCHDOG_CYCLES = 2_000_000;
   localparam longint RING_BASE = 64'h0000_0001_FFFF_C000;
 
