@@ -109,13 +109,10 @@ module mr_tx_out #(
   wire head_down = !peer_up[peer_reg[head_reg]];
   wire head_now = (epoch_reg[head_reg] == epoch_cur);
 
-  // Body reads. The banks register their inputs, so a row arrives two
-  // cycles after its read, in rd_d_*.
+  // Body reads, a row arrives in rd_d_* in the cycle after its read
   reg [ROW_W-1:0] row_reg;
+  wire [2*BANK_AW-1:0] bank_row;
   reg [7:0] rows_left_reg;
-  reg rd_q_valid;
-  reg rd_q_bank;
-  reg rd_q_last;
   reg rd_d_valid;
   reg rd_d_bank;
   reg rd_d_last;
@@ -124,9 +121,7 @@ module mr_tx_out #(
   wire [DATA_W-1:0] bank_data0;
   wire [DATA_W-1:0] bank_data1;
 
-  wire [BODY_ADDR_W:0] body_inflight = {{BODY_ADDR_W{1'b0}}, rd_q_valid} +
-      {{BODY_ADDR_W{1'b0}}, rd_d_valid};
-  wire body_room = ({1'b0, body_count} + {1'b0, body_inflight}) < (1 << BODY_ADDR_W);
+  wire body_room = ({1'b0, body_count} + {{BODY_ADDR_W{1'b0}}, rd_d_valid}) < (1 << BODY_ADDR_W);
   wire body_read = (state_reg == S_BODY) && body_room;
   wire body_end = body_read && (rows_left_reg == 8'd1);
   // The info read holds the head entry unless the head moved or the entry was
@@ -169,6 +164,25 @@ module mr_tx_out #(
       rows_left_reg <= rows_left_reg - 8'd1;
     end
   end
+
+  // Keep a copy of the bank row for each bank, so that one register drives
+  // the read address of eight macros and the read needs no input register.
+  // The copies are equal, so synthesis is told to keep them apart.
+  genvar copy;
+  generate
+    for (copy = 0; copy < 2; copy = copy + 1) begin : g_row_copy
+      reg [BANK_AW-1:0] row_copy_reg;
+
+      // Step to the next bank row after a read of bank 1
+      (* keep *)
+      always @(posedge clk) begin
+        if (offer) row_copy_reg <= i_row[ROW_W-1:1];
+        else if (body_read) row_copy_reg <= row_copy_reg + {{(BANK_AW - 1) {1'b0}}, row_reg[0]};
+      end
+
+      assign bank_row[copy*BANK_AW+:BANK_AW] = row_copy_reg;
+    end
+  endgenerate
 
   // Offer in the cycle the head qualifies, then hold the latched copy
   assign m_frame_valid = (state_reg == S_OFFER) || offer;
@@ -225,8 +239,7 @@ module mr_tx_out #(
   mr_ram_1r1w_be #(
       .WIDTH (DATA_W),
       .DEPTH (1 << BANK_AW),
-      .ADDR_W(BANK_AW),
-      .IN_REG(1)
+      .ADDR_W(BANK_AW)
   ) u_bank0 (
       .clk(clk),
       .wr_en(fetch_wr_en[0] || build_wr_en[0]),
@@ -234,15 +247,14 @@ module mr_tx_out #(
       .wr_data(fetch_wr_en[0] ? fetch_wr_data[0+:DATA_W] : build_wr_data[0+:DATA_W]),
       .wr_be(fetch_wr_en[0] ? fetch_wr_be[0+:DATA_W/8] : build_wr_be[0+:DATA_W/8]),
       .rd_en(bank_rd[0]),
-      .rd_addr(row_reg[ROW_W-1:1]),
+      .rd_addr(bank_row[0+:BANK_AW]),
       .rd_data(bank_data0)
   );
 
   mr_ram_1r1w_be #(
       .WIDTH (DATA_W),
       .DEPTH (1 << BANK_AW),
-      .ADDR_W(BANK_AW),
-      .IN_REG(1)
+      .ADDR_W(BANK_AW)
   ) u_bank1 (
       .clk(clk),
       .wr_en(fetch_wr_en[1] || build_wr_en[1]),
@@ -250,22 +262,18 @@ module mr_tx_out #(
       .wr_data(fetch_wr_en[1] ? fetch_wr_data[DATA_W+:DATA_W] : build_wr_data[DATA_W+:DATA_W]),
       .wr_be(fetch_wr_en[1] ? fetch_wr_be[DATA_W/8+:DATA_W/8] : build_wr_be[DATA_W/8+:DATA_W/8]),
       .rd_en(bank_rd[1]),
-      .rd_addr(row_reg[ROW_W-1:1]),
+      .rd_addr(bank_row[BANK_AW+:BANK_AW]),
       .rd_data(bank_data1)
   );
 
   always @(posedge clk) begin
     if (rst) begin
-      rd_q_valid <= 1'b0;
       rd_d_valid <= 1'b0;
     end else begin
-      rd_q_valid <= body_read;
-      rd_d_valid <= rd_q_valid;
+      rd_d_valid <= body_read;
     end
-    rd_q_bank <= row_reg[0];
-    rd_q_last <= body_end;
-    rd_d_bank <= rd_q_bank;
-    rd_d_last <= rd_q_last;
+    rd_d_bank <= row_reg[0];
+    rd_d_last <= body_end;
   end
 
   // Pass a row straight from the bank while the body queue is empty
