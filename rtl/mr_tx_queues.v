@@ -103,6 +103,40 @@ module mr_tx_queues #(
   end
 
   wire [SLOT_W-1:0] a_slot = app_data[APP_W-1-:SLOT_W];
+
+  // Copy the head slot for each group of its loads. The FIFO is popped in
+  // every cycle it holds a slot, so its head is always the slot of the last
+  // push. The read address of the formation copy, the heads and tails of each
+  // eight peers and the RAM writes each take their own copy, so that no copy
+  // drives more than a few loads. The copies are equal, so synthesis is told
+  // to keep them apart.
+  localparam integer PEER_GROUP_LOG2 = 3;
+  localparam integer PEER_GROUPS = (NUM_PEERS + (1 << PEER_GROUP_LOG2) - 1) >> PEER_GROUP_LOG2;
+  localparam integer SLOT_COPIES = 2 + 2 * PEER_GROUPS;
+  localparam integer COPY_READ = 0;
+  localparam integer COPY_WRITE = 1;
+  localparam integer COPY_HEAD = 2;
+  localparam integer COPY_TAIL = 2 + PEER_GROUPS;
+
+  wire app_fifo_push = s_app_valid && admit && app_fifo_ready;
+  wire [SLOT_COPIES*SLOT_W-1:0] slot_copies;
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < SLOT_COPIES; copy = copy + 1) begin : g_slot_copy
+      reg [SLOT_W-1:0] slot_copy_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (app_fifo_push) slot_copy_reg <= s_app_slot;
+      end
+
+      assign slot_copies[copy*SLOT_W+:SLOT_W] = slot_copy_reg;
+    end
+  endgenerate
+
+  wire [SLOT_W-1:0] a_slot_read = slot_copies[COPY_READ*SLOT_W+:SLOT_W];
+  wire [SLOT_W-1:0] a_slot_write = slot_copies[COPY_WRITE*SLOT_W+:SLOT_W];
   wire [PEER_W-1:0] a_peer = app_data[APP_W-SLOT_W-1-:PEER_W];
   wire [3:0] a_opcode = app_data[31+:4];
   wire [12:0] a_length = app_data[18+:13];
@@ -150,7 +184,7 @@ module mr_tx_queues #(
       .clk(clk),
       .wr_en(a_link),
       .wr_addr(tail_reg[a_peer]),
-      .wr_data(a_slot),
+      .wr_data(a_slot_write),
       .rd_en(1'b1),
       .rd_addr(rd_addr),
       .rd_data(next_ram)
@@ -164,7 +198,7 @@ module mr_tx_queues #(
       .clk(clk),
       .wr_en(a_link),
       .wr_addr(tail_reg[a_peer]),
-      .wr_data(a_slot),
+      .wr_data(a_slot_write),
       .rd_en(walk_rd_en),
       .rd_addr(walk_rd_addr),
       .rd_data(walk_ram)
@@ -177,7 +211,7 @@ module mr_tx_queues #(
   ) u_side (
       .clk(clk),
       .wr_en(app_valid),
-      .wr_addr(a_slot),
+      .wr_addr(a_slot_write),
       .wr_data({a_opcode, a_length, a_epoch, a_aseq, a_req_units, a_resp_units}),
       .rd_en(1'b1),
       .rd_addr(rd_addr),
@@ -203,12 +237,12 @@ module mr_tx_queues #(
       side_d_valid <= app_valid;
     end
     link_d_addr <= tail_reg[a_peer];
-    link_d_data <= a_slot;
-    side_d_addr <= a_slot;
+    link_d_data <= a_slot_write;
+    side_d_addr <= a_slot_write;
     side_d_data <= {a_opcode, a_length, a_epoch, a_aseq, a_req_units, a_resp_units};
   end
 
-  wire [SLOT_W-1:0] next_eff = (a_link && tail_reg[a_peer] == cur_slot_reg) ? a_slot :
+  wire [SLOT_W-1:0] next_eff = (a_link && tail_reg[a_peer] == cur_slot_reg) ? a_slot_read :
                                (link_d_valid && link_d_addr == cur_slot_reg) ? link_d_data :
                                next_ram;
   wire [SIDE_W-1:0] side_eff = (side_d_valid && side_d_addr == cur_slot_reg) ? side_d_data :
@@ -217,7 +251,7 @@ module mr_tx_queues #(
   // Read address of the formation copy. An append to the empty queue of the
   // selected peer replaces the candidate, whose link was never written.
   always @* begin
-    if (a_first && a_peer == pop_peer) rd_addr = a_slot;
+    if (a_first && a_peer == pop_peer) rd_addr = a_slot_read;
     else if (pop_start) rd_addr = head_reg[pop_peer];
     else if (pop_hold) rd_addr = cur_slot_reg;
     else rd_addr = next_eff;
@@ -264,9 +298,11 @@ module mr_tx_queues #(
                        (resp_sum_reg[p] >= {{(SUM_W - 9) {1'b0}}, mtu_units});
       end
 
-      if (a_first && a_peer == p[PEER_W-1:0]) head_reg[p] <= a_slot;
+      if (a_first && a_peer == p[PEER_W-1:0])
+        head_reg[p] <= slot_copies[(COPY_HEAD+(p>>PEER_GROUP_LOG2))*SLOT_W+:SLOT_W];
       else if (pop_take && pop_peer == p[PEER_W-1:0]) head_reg[p] <= next_eff;
-      if (app_valid && a_peer == p[PEER_W-1:0]) tail_reg[p] <= a_slot;
+      if (app_valid && a_peer == p[PEER_W-1:0])
+        tail_reg[p] <= slot_copies[(COPY_TAIL+(p>>PEER_GROUP_LOG2))*SLOT_W+:SLOT_W];
     end
   end
 
@@ -332,6 +368,6 @@ module mr_tx_queues #(
   end
 
   // Status kept for the bound checks
-  wire unused_ok = &{1'b0, app_count, a_len_up[3:0]};
+  wire unused_ok = &{1'b0, app_count, a_len_up[3:0], a_slot};
 
 endmodule
