@@ -1,11 +1,12 @@
 // Tiled RAM against the flop RAM
 module tb_ram_pair #(
-    parameter int WIDTH   = 64,
-    parameter int DEPTH   = 1024,
-    parameter int ADDR_W  = 10,
+    parameter int WIDTH = 64,
+    parameter int DEPTH = 1024,
+    parameter int ADDR_W = 10,
     parameter bit BYTE_EN = 0,
-    parameter int CYCLES  = 4000,
-    parameter int IN_REG  = 0
+    parameter int CYCLES = 4000,
+    parameter int IN_REG = 0,
+    parameter int RD_IN_REG = IN_REG
 ) (
     input  logic        clk,
     output logic        done,
@@ -35,7 +36,8 @@ module tb_ram_pair #(
   logic              filled;
 
   // The reference is the plain flop RAM. With input registers under test it
-  // sees every request one cycle late, which is the latency the option adds.
+  // sees the requests of each registered port one cycle late, which is the
+  // latency the option adds.
   generate
     if (IN_REG != 0) begin : g_ref_late
       always @(posedge clk) begin
@@ -43,14 +45,20 @@ module tb_ram_pair #(
         ref_wr_addr <= wr_addr;
         ref_wr_data <= wr_data;
         ref_wr_be   <= wr_be;
-        ref_rd_en   <= rd_en;
-        ref_rd_addr <= rd_addr;
       end
     end else begin : g_ref_now
       assign ref_wr_en   = wr_en;
       assign ref_wr_addr = wr_addr;
       assign ref_wr_data = wr_data;
       assign ref_wr_be   = wr_be;
+    end
+
+    if (RD_IN_REG != 0) begin : g_ref_rd_late
+      always @(posedge clk) begin
+        ref_rd_en   <= rd_en;
+        ref_rd_addr <= rd_addr;
+      end
+    end else begin : g_ref_rd_now
       assign ref_rd_en   = rd_en;
       assign ref_rd_addr = rd_addr;
     end
@@ -80,7 +88,8 @@ module tb_ram_pair #(
           .DEPTH(DEPTH),
           .ADDR_W(ADDR_W),
           .FLOP_MAX_BITS(FLOPS_ONLY),
-          .IN_REG(IN_REG)
+          .IN_REG(IN_REG),
+          .RD_IN_REG(RD_IN_REG)
       ) u_opt (
           .clk(clk),
           .wr_en(wr_en),
@@ -93,10 +102,11 @@ module tb_ram_pair #(
       );
 
       mr_ram_1r1w_be #(
-          .WIDTH (WIDTH),
-          .DEPTH (DEPTH),
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH),
           .ADDR_W(ADDR_W),
-          .IN_REG(IN_REG)
+          .IN_REG(IN_REG),
+          .RD_IN_REG(RD_IN_REG)
       ) u_dut (
           .clk(clk),
           .wr_en(wr_en),
@@ -128,7 +138,8 @@ module tb_ram_pair #(
           .DEPTH(DEPTH),
           .ADDR_W(ADDR_W),
           .FLOP_MAX_BITS(FLOPS_ONLY),
-          .IN_REG(IN_REG)
+          .IN_REG(IN_REG),
+          .RD_IN_REG(RD_IN_REG)
       ) u_opt (
           .clk(clk),
           .wr_en(wr_en),
@@ -140,10 +151,11 @@ module tb_ram_pair #(
       );
 
       mr_ram_1r1w #(
-          .WIDTH (WIDTH),
-          .DEPTH (DEPTH),
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH),
           .ADDR_W(ADDR_W),
-          .IN_REG(IN_REG)
+          .IN_REG(IN_REG),
+          .RD_IN_REG(RD_IN_REG)
       ) u_dut (
           .clk(clk),
           .wr_en(wr_en),

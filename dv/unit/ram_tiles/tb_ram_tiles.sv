@@ -1,7 +1,7 @@
 // RAM tile mapping testbench
 module tb_ram_tiles;
 
-  localparam int CONFIGS = 17;
+  localparam int CONFIGS = 19;
 
   logic clk = 0;
   logic [CONFIGS-1:0] done;
@@ -190,6 +190,32 @@ module tb_ram_tiles;
       .done(done[16]),
       .errors(errors[16]),
       .checks(checks[16])
+  );
+
+  // Write port registered alone, as in the WQE image, and on a folded shape
+  tb_ram_pair #(
+      .WIDTH(256),
+      .DEPTH(256),
+      .ADDR_W(8),
+      .IN_REG(1),
+      .RD_IN_REG(0)
+  ) u_w256_wr_reg (
+      .clk(clk),
+      .done(done[17]),
+      .errors(errors[17]),
+      .checks(checks[17])
+  );
+  tb_ram_pair #(
+      .WIDTH(20),
+      .DEPTH(300),
+      .ADDR_W(9),
+      .IN_REG(1),
+      .RD_IN_REG(0)
+  ) u_w20_wr_reg (
+      .clk(clk),
+      .done(done[18]),
+      .errors(errors[18]),
+      .checks(checks[18])
   );
 
   initial begin
