@@ -102,7 +102,7 @@ of consecutive blocks writes disjoint banks and a WQE of four blocks reads in
 one access. Read port 0 returns the four blocks from the slot, block k of the
 WQE in ``rd0_rdata[k*256 +: 256]``, with slots taken modulo the ring size.
 Port 1 returns the header block only. Each port accepts one read a cycle when
-ready, and ``rdN_rvalid`` rises exactly three cycles after the accepted
+ready, and ``rdN_rvalid`` rises exactly two cycles after the accepted
 request, in request order. Port 1 has priority when both want the same bank.
 
 Decoder (``mr_wqe_decode``)
@@ -380,18 +380,18 @@ Cycle  Step
 0      the register file takes SQ_TAIL, and the fetcher sees it at once
 4      the fetcher issues the ring read
 120    the last ring beat returns and is written to the WQE image
-133    the payload read is issued
-249    the last payload beat returns
-256    the first TX beat (the header) is sent
+132    the payload read is issued
+248    the last payload beat returns
+254    the first TX beat (the header) is sent
 =====  ================================================================
 
-Between cycles 120 and 133, the header passes the fetcher's queue (bypassed
+Between cycles 120 and 132, the header passes the fetcher's queue (bypassed
 while empty), the one-stage decoder and the issue window, the queue marks the
 peer non-empty from its append FIFO, the scheduler picks the peer, formation
-pops the slot, the WQE image is read in three cycles and the payload read is
-issued from the image data. Between cycles 249 and 256 the data is realigned
+pops the slot, the WQE image is read in two cycles and the payload read is
+issued from the image data. Between cycles 248 and 254 the data is realigned
 into the payload buffer, the frame is offered, its first row is read from
-the buffer in two cycles, and the TX arbiter builds the header with its
+the buffer in one cycle, and the TX arbiter builds the header with its
 checksum.
 
 On the way back, the last beat of the ACK commits the frame in the RX parser,
@@ -421,20 +421,41 @@ when it is 1, the address, data, mask and enable of both ports are
 registered inside the wrapper, so every write and every read lands one cycle
 later and read data returns two cycles after the request. The tiles keep one
 copy of the address and enable registers for every four macros, so no
-register drives the pins of more than four. Because both ports move by the same cycle, a read and a write
-keep the order they had at the wrapper's pins, and the flop model gives the
-same latency as the tiles. The arrays below use it.
+register drives the pins of more than four. Because both ports move by the
+same cycle, a read and a write keep the order they had at the wrapper's pins,
+and the flop model gives the same latency as the tiles.
 
-=======================  =========  ========  =============================
-Array                    Shape      Macros    Reader
-=======================  =========  ========  =============================
-RX frame buffer          256 x 512  16        ``mr_rx_deliver``, two-stage
+``RD_IN_REG`` (equal to ``IN_REG`` unless set) takes the read port out of
+the input registers. Read data then returns one cycle after the request, but
+a write lands one cycle later than a read of the same cycle, so a read must
+come at least two cycles after the write of its word. Where the request path
+cannot spare a cycle, the user instead keeps a copy of its address register
+for each group of macros. The arrays below use these options.
+
+=======================  =========  ========  ==================================
+Array                    Shape      Macros    Inputs and reader
+=======================  =========  ========  ==================================
+RX frame buffer          256 x 512  16        both ports registered,
+                                              ``mr_rx_deliver``, two-stage
                                               read pipe
-Payload banks (two)      128 x 512  8 each    ``mr_tx_out``, two-stage read
-                                              pipe
-WQE image banks (four)   256 x 256  8 each    ``mr_wqe_store``, data three
+Payload banks (two)      128 x 512  8 each    none, ``mr_tx_out`` keeps a copy
+                                              of the row register for each
+                                              bank, one-stage read pipe
+WQE image banks (four)   256 x 256  8 each    write port registered,
+                                              ``mr_wqe_store``, data two
                                               cycles after the request
-=======================  =========  ========  =============================
+=======================  =========  ========  ==================================
+
+The fetcher offers a header only after every block of its WQE was written in
+an earlier cycle, and every reader of the image takes the header at least a
+cycle later, so no image read meets a write still in the input register. The
+bound checks of the fetcher and the WQE image assert this.
+
+The packer queues copy the slot at the head of their append FIFO into
+registers of their own: one for the read address of the formation copy of the
+next-slot RAM, one for the RAM writes, and one for the heads and one for the
+tails of every eight peers. The FIFO is popped in every cycle it holds a
+slot, so each copy equals its head.
 
 A FIFO of more than 4,096 bits keeps its entries in an ``mr_ram_1r1w`` and
 prefetches them into a three-entry output queue, whose head is the output
