@@ -420,6 +420,8 @@ module tb_self;
       awvalid <= 1;
       `WAIT_READY(awready)
       awvalid <= 0;
+      // Hold wvalid across the beats and drop it once after the burst. Verilator commits two
+      // nonblocking writes of one signal in the same step in source order, not run order.
       for (int beat = 0; beat <= len; beat++) begin
         bit [511:0] data;
         bit [ 63:0] strb;
@@ -431,8 +433,8 @@ module tb_self;
         wlast  <= (beat == len);
         wvalid <= 1;
         `WAIT_READY(wready)
-        wvalid <= 0;
       end
+      wvalid <= 0;
     end
     bready <= 1;
     repeat (600) @(posedge clk);
@@ -588,7 +590,9 @@ module tb_self;
     check(failures_provoked == 2, $sformatf(
           "header checker flags both bad frames (%0d)", failures_provoked));
 
-    // A frame cut by reset never reaches the switch
+    // A frame cut by reset never reaches the switch. Let the bad frames arrive first, because
+    // the RX pacing can hold the second one past a short wait.
+    repeat (200) @(posedge clk);
     received.delete();
     filler = new[256];
     foreach (filler[i]) filler[i] = 0;
