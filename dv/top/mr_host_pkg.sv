@@ -50,15 +50,15 @@ package mr_host_pkg;
     endfunction
 
     function void idle_signals();
-      vif.awvalid <= 0;
-      vif.wvalid  <= 0;
-      vif.bready  <= 0;
-      vif.arvalid <= 0;
-      vif.rready  <= 0;
-      vif.awaddr  <= 0;
-      vif.wdata   <= 0;
-      vif.wstrb   <= 0;
-      vif.araddr  <= 0;
+      vif.drive_awvalid(0);
+      vif.drive_wvalid(0);
+      vif.drive_bready(0);
+      vif.drive_arvalid(0);
+      vif.drive_rready(0);
+      vif.drive_awaddr(0);
+      vif.drive_wdata(0);
+      vif.drive_wstrb(0);
+      vif.drive_araddr(0);
     endfunction
 
     task cycles(int count);
@@ -80,11 +80,11 @@ package mr_host_pkg;
       bit aw_done = 0, w_done = 0;
       int waited = 0;
       @(posedge vif.clk);
-      vif.awaddr  <= 16'(addr);
-      vif.awvalid <= 1;
-      vif.wdata   <= data;
-      vif.wstrb   <= strb;
-      vif.wvalid  <= 1;
+      vif.drive_awaddr(16'(addr));
+      vif.drive_awvalid(1);
+      vif.drive_wdata(data);
+      vif.drive_wstrb(strb);
+      vif.drive_wvalid(1);
       while (!(aw_done && w_done)) begin
         bit aw_now, w_now;
         @(negedge vif.clk);
@@ -93,17 +93,17 @@ package mr_host_pkg;
         @(posedge vif.clk);
         if (aw_now) begin
           aw_done = 1;
-          vif.awvalid <= 0;
+          vif.drive_awvalid(0);
         end
         if (w_now) begin
           w_done = 1;
-          vif.wvalid <= 0;
+          vif.drive_wvalid(0);
           if (addr == REG_CQ_HEAD) net.cq_head_seen[node] = int'(data[15:0]);
         end
         if (++waited > ACCESS_TIMEOUT) $fatal(1, "node %0d write %h not accepted", node, addr);
       end
       waited = 0;
-      vif.bready <= ($urandom_range(99) >= ready_delay_pct);
+      vif.drive_bready($urandom_range(99) >= ready_delay_pct);
       do begin
         bit b_now;
         bit [1:0] response;
@@ -115,10 +115,10 @@ package mr_host_pkg;
           check(response == 0, $sformatf("node %0d write %h response OKAY", node, addr));
           break;
         end
-        vif.bready <= ($urandom_range(99) >= ready_delay_pct);
+        vif.drive_bready($urandom_range(99) >= ready_delay_pct);
         if (++waited > ACCESS_TIMEOUT) $fatal(1, "node %0d write %h has no response", node, addr);
       end while (1);
-      vif.bready <= 0;
+      vif.drive_bready(0);
     endtask
 
     task read_reg(int addr, output bit [31:0] data);
@@ -131,17 +131,17 @@ package mr_host_pkg;
       int waited = 0;
       bit accepted;
       @(posedge vif.clk);
-      vif.araddr  <= 16'(addr);
-      vif.arvalid <= 1;
+      vif.drive_araddr(16'(addr));
+      vif.drive_arvalid(1);
       do begin
         @(negedge vif.clk);
         accepted = vif.arvalid && vif.arready;
         @(posedge vif.clk);
         if (++waited > ACCESS_TIMEOUT) $fatal(1, "node %0d read %h not accepted", node, addr);
       end while (!accepted);
-      vif.arvalid <= 0;
+      vif.drive_arvalid(0);
       waited = 0;
-      vif.rready <= ($urandom_range(99) >= ready_delay_pct);
+      vif.drive_rready($urandom_range(99) >= ready_delay_pct);
       do begin
         bit r_now;
         bit [1:0] response;
@@ -154,10 +154,10 @@ package mr_host_pkg;
           check(response == 0, $sformatf("node %0d read %h response OKAY", node, addr));
           break;
         end
-        vif.rready <= ($urandom_range(99) >= ready_delay_pct);
+        vif.drive_rready($urandom_range(99) >= ready_delay_pct);
         if (++waited > ACCESS_TIMEOUT) $fatal(1, "node %0d read %h has no data", node, addr);
       end while (1);
-      vif.rready <= 0;
+      vif.drive_rready(0);
     endtask
 
     task expect_reg(int addr, bit [31:0] expected, bit [31:0] mask = 32'hFFFF_FFFF,

@@ -200,14 +200,14 @@ endtask
 
 function automatic void drive_reset(int node, bit value);
   virtual mr_node_if port = vifs[node];
-  port.rst <= value;
+  port.drive_rst(value);
 endfunction
 
 // Drive reset on one engine; the memory model and MAC follow it
 task automatic hold_reset(int node, int length);
   virtual mr_node_if port = vifs[node];
   @(posedge clk);
-  port.rst <= 1;
+  port.drive_rst(1);
   repeat (length) @(posedge clk);
 endtask
 
@@ -218,9 +218,9 @@ task automatic release_reset_with_read(int node, output bit [31:0] data);
   bit accepted;
   hosts[node].lock.get();
   @(posedge clk);
-  port.rst <= 0;
-  port.araddr <= REG_ID;
-  port.arvalid <= 1;
+  port.drive_rst(0);
+  port.drive_araddr(REG_ID);
+  port.drive_arvalid(1);
   do begin
     @(negedge clk);
     accepted = port.arvalid && port.arready;
@@ -229,15 +229,15 @@ task automatic release_reset_with_read(int node, output bit [31:0] data);
   end while (!accepted);
   check(waited >= 2, $sformatf(
         "node %0d read held at least through the first cycle after reset", node));
-  port.arvalid <= 0;
-  port.rready  <= 1;
+  port.drive_arvalid(0);
+  port.drive_rready(1);
   do begin
     @(negedge clk);
     accepted = port.rvalid && port.rready;
     data = port.rdata;
     @(posedge clk);
   end while (!accepted);
-  port.rready <= 0;
+  port.drive_rready(0);
   hosts[node].lock.put();
 endtask
 
