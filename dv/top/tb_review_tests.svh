@@ -5,6 +5,10 @@ frame review_tx[NODES][$];
 frame review_rx[NODES][$];
 int review_aw[NODES][longint unsigned];
 
+// PSNs already copied by the late-duplicate injector. The set is kept out of the task, because
+// a forked process cannot write an associative array it shares with its parent in Verilator.
+bit review_copied[int];
+
 // Rebuild the frames at every stream and count AW bursts per memory line
 function automatic void review_beat(ref frame current, input int node, input bit [511:0] data,
                                     input bit [63:0] keep, input bit last, input bit transmit);
@@ -394,7 +398,6 @@ task automatic test_dup_get_credit();
     wqe list[$];
     int values[NUM_COUNTERS];
     int scanned = 0;
-    bit copied[int];
     string label = $sformatf("dup_get_credit mode %0d", mode);
     bit injecting = (mode == 1);
 
@@ -404,14 +407,15 @@ task automatic test_dup_get_credit();
     else begin
       net.duplicate_mask[0] = 0;
       scanned = review_tx[1].size();
+      review_copied.delete();
       fork
         while (injecting) begin
           @(posedge clk);
           while (scanned < review_tx[1].size()) begin
             frame r = review_tx[1][scanned++];
             if (r.b.size() < 64 || r.frame_type() != FT_RESP || r.b[45] != 0) continue;
-            if (copied.exists(r.field(48, 3))) continue;
-            copied[r.field(48, 3)] = 1;
+            if (review_copied.exists(r.field(48, 3))) continue;
+            review_copied[r.field(48, 3)] = 1;
             foreach (review_tx[0][i])
             if (is_request(review_tx[0][i], 1) && review_tx[0][i].field(48, 3) == r.field(48, 3))
               for (int c = 0; c < 3; c++) begin
