@@ -8,47 +8,27 @@ int base_rx[NODES];
 int base_wqe_errors[NODES];
 int wqe_errors[NODES];
 
-class request_item;
-  rand bit is_put;
-  rand bit use_inline;
-  rand int unsigned length;
-  rand int unsigned remote_offset;
-  rand int unsigned local_offset;
-  int unsigned window;
-  int unsigned max_length;
-  int put_pct;
+// Request lengths and their weights in percent. Requests are drawn by hand, because Verilator's
+// randomize() fails on these constraints and manages only about 100 calls a second.
+localparam int LENGTH_BINS = 8;
+localparam int BIN_FIRST[LENGTH_BINS] = '{1, 65, 513, 4096, 1, 16, 17, 96};
+localparam int BIN_LAST[LENGTH_BINS] = '{64, 512, 4095, 4096, 1, 16, 17, 96};
+localparam int BIN_WEIGHT[LENGTH_BINS] = '{40, 20, 25, 5, 3, 3, 2, 2};
 
-  constraint c_kind {
-    is_put dist {
-      1 := put_pct,
-      0 := 100 - put_pct
-    };
-  }
-  constraint c_length {
-    length inside {[1 : max_length]};
-    length dist {
-      [1 : 64] :/ 40,
-      [65 : 512] :/ 20,
-      [513 : 4095] :/ 25,
-      4096 := 5,
-      1 := 3,
-      16 := 3,
-      17 := 2,
-      96 := 2
-    };
-  }
-  constraint c_inline {use_inline -> (is_put && length <= 96);}
-  constraint c_offsets {
-    remote_offset + length <= window;
-    local_offset + length <= window;
-  }
-
-  function new(int unsigned window, int unsigned max_length, int put_pct = 55);
-    this.window = window;
-    this.max_length = max_length;
-    this.put_pct = put_pct;
-  endfunction
-endclass
+// Draw a length from the bins, redrawing any over the limit
+function automatic int draw_length(int max_length);
+  int length, pick, bin;
+  do begin
+    pick = $urandom_range(99);
+    bin  = 0;
+    while (pick >= BIN_WEIGHT[bin]) begin
+      pick -= BIN_WEIGHT[bin];
+      bin++;
+    end
+    length = $urandom_range(BIN_LAST[bin], BIN_FIRST[bin]);
+  end while (length > max_length);
+  return length;
+endfunction
 
 //----------------------------------------------------------------------------
 // Helpers
@@ -127,12 +107,14 @@ endfunction
 
 function automatic wqe random_request(int node, int dest, int window = WINDOW,
                                       int max_length = 4096, int fence_pct = 0, int put_pct = 55);
-  request_item item = new(window, max_length, put_pct);
+  bit is_put = $urandom_range(99) < put_pct;
+  int length = draw_length(max_length);
+  bit use_inline = is_put && length <= 96 && $urandom_range(1);
+  int remote_offset = $urandom_range(window - length);
+  int local_offset = $urandom_range(window - length);
   wqe w;
-  if (!item.randomize()) $fatal(1, "request randomization failed");
-  if (item.is_put)
-    w = make_put(node, dest, item.length, item.remote_offset, item.local_offset, item.use_inline);
-  else w = make_get(node, dest, item.length, item.remote_offset, item.local_offset);
+  if (is_put) w = make_put(node, dest, length, remote_offset, local_offset, use_inline);
+  else w = make_get(node, dest, length, remote_offset, local_offset);
   w.fence = ($urandom_range(99) < fence_pct);
   return w;
 endfunction
