@@ -183,119 +183,54 @@ module tb_top;
         .rx_tuser(rx_tuser)
     );
 
-    // Copy the register port into wires, because Verilator takes no interface signals in assertions
-    wire axil_arready = port_if.arready;
-    wire axil_awready = port_if.awready;
-    wire axil_bready = port_if.bready;
-    wire [1:0] axil_bresp = port_if.bresp;
-    wire axil_bvalid = port_if.bvalid;
-    wire axil_irq = port_if.irq;
-    wire [31:0] axil_rdata = port_if.rdata;
-    wire axil_rready = port_if.rready;
-    wire [1:0] axil_rresp = port_if.rresp;
-    wire axil_rvalid = port_if.rvalid;
-    wire axil_wready = port_if.wready;
-
-    // Outputs quiet in reset and in the first cycle after it
-    a_reset_quiet :
-    assert property (@(posedge clk) checking && (rst || $past(
-        rst
-    )) |-> !axil_awready && !axil_wready && !axil_arready && !axil_bvalid && !axil_rvalid &&
-        !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_bready && !m_axi_rready &&
-        !tx_tvalid && !rx_tready && !axil_irq)
-    else begin
-      errors_seen++;
-      $error(
-          "node %0d output active in reset or the cycle after (rst %b, past %b): axil %b axi %b tx %b rx %b irq %b",
-          i, $sampled(rst), $past(rst), $sampled({axil_awready, axil_wready, axil_arready,
-                                                  axil_bvalid, axil_rvalid}),
-          $sampled({m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_axi_bready, m_axi_rready}),
-          $sampled(tx_tvalid), $sampled(rx_tready), $sampled(axil_irq));
-    end
-
-    // Known control outputs out of reset
-    a_known :
-    assert property (@(posedge clk) disable iff (rst) !$isunknown(
-        {
-          axil_awready,
-          axil_wready,
-          axil_arready,
-          axil_bvalid,
-          axil_rvalid,
-          m_axi_awvalid,
-          m_axi_wvalid,
-          m_axi_arvalid,
-          m_axi_bready,
-          m_axi_rready,
-          tx_tvalid,
-          rx_tready,
-          axil_irq
-        }
-    ))
-    else begin
-      errors_seen++;
-      $error("node %0d control output unknown", i);
-    end
-
-    // Valid held with a stable payload until ready
-    a_axil_b_stable :
-    assert property (@(posedge clk) disable iff (rst) axil_bvalid && !axil_bready |=>
-        axil_bvalid && $stable(
-        axil_bresp
-    ))
-    else begin
-      errors_seen++;
-      $error("node %0d AXI4-Lite B dropped before ready", i);
-    end
-
-    a_axil_r_stable :
-    assert property (@(posedge clk) disable iff (rst) axil_rvalid && !axil_rready |=>
-        axil_rvalid && $stable(
-        {axil_rdata, axil_rresp}
-    ))
-    else begin
-      errors_seen++;
-      $error("node %0d AXI4-Lite R dropped before ready", i);
-    end
-
-    a_aw_stable :
-    assert property (@(posedge clk) disable iff (rst) m_axi_awvalid && !m_axi_awready |=>
-        m_axi_awvalid && $stable(
-        {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
-    ))
-    else begin
-      errors_seen++;
-      $error("node %0d AW dropped before ready", i);
-    end
-
-    a_w_stable :
-    assert property (@(posedge clk) disable iff (rst) m_axi_wvalid && !m_axi_wready |=>
-        m_axi_wvalid && $stable(
-        {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
-    ))
-    else begin
-      errors_seen++;
-      $error("node %0d W dropped before ready", i);
-    end
-
-    a_ar_stable :
-    assert property (@(posedge clk) disable iff (rst) m_axi_arvalid && !m_axi_arready |=>
-        m_axi_arvalid && $stable(
-        {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
-    ))
-    else begin
-      errors_seen++;
-      $error("node %0d AR dropped before ready", i);
-    end
-
-    a_tx_stable :
-    assert property (@(posedge clk) disable iff (rst) tx_tvalid && !tx_tready |=> tx_tvalid && $stable(
-        {tx_tdata, tx_tkeep, tx_tlast}
-    ))
-    else begin
-      errors_seen++;
-      $error("node %0d TX beat dropped before ready", i);
-    end
+    // Port rules of this engine, checked in a module of their own so that every engine keeps
+    // its own sampled history. Verilator shares the history of an assertion placed directly in
+    // this generate loop between the engines.
+    tb_node_chk #(
+        .NODE(i)
+    ) u_node_chk (
+        .clk(clk),
+        .rst(rst),
+        .checking(checking),
+        .axil_awready(port_if.awready),
+        .axil_wready(port_if.wready),
+        .axil_bresp(port_if.bresp),
+        .axil_bvalid(port_if.bvalid),
+        .axil_bready(port_if.bready),
+        .axil_arready(port_if.arready),
+        .axil_rdata(port_if.rdata),
+        .axil_rresp(port_if.rresp),
+        .axil_rvalid(port_if.rvalid),
+        .axil_rready(port_if.rready),
+        .axil_irq(port_if.irq),
+        .m_axi_awid(m_axi_awid),
+        .m_axi_awaddr(m_axi_awaddr),
+        .m_axi_awlen(m_axi_awlen),
+        .m_axi_awsize(m_axi_awsize),
+        .m_axi_awburst(m_axi_awburst),
+        .m_axi_awvalid(m_axi_awvalid),
+        .m_axi_awready(m_axi_awready),
+        .m_axi_wdata(m_axi_wdata),
+        .m_axi_wstrb(m_axi_wstrb),
+        .m_axi_wlast(m_axi_wlast),
+        .m_axi_wvalid(m_axi_wvalid),
+        .m_axi_wready(m_axi_wready),
+        .m_axi_bready(m_axi_bready),
+        .m_axi_arid(m_axi_arid),
+        .m_axi_araddr(m_axi_araddr),
+        .m_axi_arlen(m_axi_arlen),
+        .m_axi_arsize(m_axi_arsize),
+        .m_axi_arburst(m_axi_arburst),
+        .m_axi_arvalid(m_axi_arvalid),
+        .m_axi_arready(m_axi_arready),
+        .m_axi_rready(m_axi_rready),
+        .tx_tdata(tx_tdata),
+        .tx_tkeep(tx_tkeep),
+        .tx_tvalid(tx_tvalid),
+        .tx_tready(tx_tready),
+        .tx_tlast(tx_tlast),
+        .rx_tready(rx_tready)
+    );
   end
 
   `include "tb_tests.svh"
