@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 # Line and branch coverage of the small build
-import concurrent.futures
+import heapq
 import os
 import re
 import subprocess
 import sys
+import threading
 import time
 
 TARGET_LINES = 90.0
@@ -20,17 +21,26 @@ SKIPPED_CHECKERS = {
     "unpacked array port element (a_counter_step)",
 }
 
-# Tests left out of coverage. The rate test needs its own 17-engine model, whose compile alone
-# takes longer than the coverage budget in CI.
-SKIPPED_TESTS = {
-    "top_rate_small_s1": "17-engine model of its own, compile time over the CI budget",
-}
-
+# Random initial values come from --x-initial unique and the run's +verilator+rand+reset, so the
+# random-state tests stay meaningful. Modules are not inlined, so the engines of a multi-engine
+# bench share one copy of the design's code. No trace support is built.
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
-    "--x-initial", "unique", "--timescale", "1ns/1ps",
-    "-Wno-fatal", "-Wno-lint", "-Wno-style", "--build-jobs", "1",
+    "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--x-initial", "unique", "--x-assign", "fast", "--timescale", "1ns/1ps",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-fno-inline",
+    "--output-split", "20000", "--output-split-cfuncs", "2000",
 ]
+
+# Optimization of the generated C++. The model runs at -O1 and code that runs once at -O0. A file
+# that --output-split could not cut holds one coroutine, the test sequence of a bench with every
+# task inlined. It is compiled at -O0, because it is the longest compile and does little work.
+OPT_FAST = "-O1"
+OPT_SLOW = "-O0"
+OPT_GLOBAL = "-O1"
+OPT_LARGE = "-O0"
+LARGE_FILE = 3000000
+
+BUILD_JOBS = 1
 
 root = os.environ["MR_ROOT"]
 here = os.path.join(root, "dv", "coverage")
@@ -61,14 +71,12 @@ def read_list(path):
         name, flist, top, seed, flags = fields[:5]
         if not name.startswith(("unit_", "top_")):
             continue
-        if name in SKIPPED_TESTS:
-            print("coverage: %s skipped: %s" % (name, SKIPPED_TESTS[name]))
-            continue
         extra = fields[5:]
         params = [a for a in extra if a.startswith("-G")]
         plusargs = [a for a in extra if not a.startswith("-G")]
         tests.append(dict(name=name, flist=expand(flist), top=top, seed=seed,
-                          randinit="randinit=" in flags, params=params,
+                          randinit="randinit=" in flags, xfail="xfail" in flags.split(","),
+                          params=params,
                           plusargs=plusargs))
     return tests
 
@@ -76,6 +84,29 @@ def read_list(path):
 def model_name(test):
     suffix = "".join("_" + re.sub(r"\W", "", p[2:]) for p in test["params"])
     return test["top"] + suffix
+
+
+# Run one command into a log and return its exit status and the processor time of its process tree
+def call(command, log):
+    log.flush()
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
+# Compile the generated C++ with the optimization levels above
+def compile_model(obj, top, log):
+    lines = ["OPT_FAST = " + OPT_FAST, "OPT_SLOW = " + OPT_SLOW, "OPT_GLOBAL = " + OPT_GLOBAL]
+    for name in sorted(os.listdir(obj)):
+        if name.endswith(".cpp") and os.path.getsize(os.path.join(obj, name)) > LARGE_FILE:
+            # Its own include replaces the precompiled header, which was built at OPT_FAST
+            lines.append("%s.o: OPT_FAST = %s" % (name[:-4], OPT_LARGE))
+            lines.append("%s.o: VK_PCH_I_FAST =" % name[:-4])
+    with open(os.path.join(obj, "optimize.mk"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return call(["make", "-C", obj, "-f", "V%s.mk" % top, "-f", "optimize.mk", "-j", str(BUILD_JOBS)],
+                log)
 
 
 # Build one test top with coverage
@@ -92,17 +123,21 @@ def build(key, test, build_dir):
             files.append(cover)
     with open(os.path.join(model_dir, "files.f"), "w") as handle:
         handle.write("\n".join(files) + "\n")
-    command = (["verilator"] + VERILATOR_FLAGS +
+    obj = os.path.join(model_dir, "obj")
+    command = (["verilator"] + VERILATOR_FLAGS + ["-j", str(BUILD_JOBS)] +
                ["-f", os.path.join(model_dir, "files.f"), "--top-module", test["top"],
-                "--Mdir", os.path.join(model_dir, "obj"), "-o", "sim"] + test["params"])
+                "--Mdir", obj, "-o", "sim"] + test["params"])
     start = time.time()
     with open(os.path.join(model_dir, "build.log"), "w") as log:
-        rc = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT)
-    binary = os.path.join(model_dir, "obj", "sim")
+        rc, cpu = call(command, log)
+        if rc == 0:
+            rc, compile_cpu = compile_model(obj, test["top"], log)
+            cpu += compile_cpu
+    binary = os.path.join(obj, "sim")
     ok = rc == 0 and os.path.exists(binary)
     note = "".join(" (without %s)" % os.path.basename(f) for f in skipped)
-    print("coverage: build %s %s in %.0f s%s" % (key, "done" if ok else "FAILED", time.time() - start,
-                                                  note), flush=True)
+    print("coverage: build %s %s in %.0f s, %.0f s of processor time%s" % (
+        key, "done" if ok else "FAILED", time.time() - start, cpu, note), flush=True)
     return ok
 
 
@@ -127,6 +162,8 @@ def run(test, key, build_dir, timeout):
             rc = "timeout"
     passed = rc == 0 and "TEST PASSED" in open(log_path, errors="replace").read()
     verdict = "pass" if passed else "FAIL"
+    if test["xfail"]:
+        verdict = "xpass" if passed else "xfail"
     print("coverage: test %s %s (exit %s) in %.0f s" % (test["name"], verdict, rc,
                                                        time.time() - start), flush=True)
     return passed and os.path.exists(data)
@@ -192,30 +229,68 @@ def cover_points(path):
 def main():
     list_path, build_dir = sys.argv[1], os.path.abspath(sys.argv[2])
     jobs = int(os.environ.get("COV_JOBS", "2"))
+    global BUILD_JOBS
+    BUILD_JOBS = int(os.environ.get("COV_BUILD_JOBS", "1"))
     timeout = int(os.environ.get("COV_TIMEOUT", "1200"))
     for sub in ("models", "data", "logs", "capture"):
         os.makedirs(os.path.join(build_dir, sub), exist_ok=True)
     start = time.time()
 
-    # Build every distinct test top, the largest first
+    # Build every distinct test top once, the engine benches first. A model's tests are queued as
+    # soon as it is built, and the top-level tests, which run longest, go ahead of the remaining
+    # builds.
     tests = read_list(list_path)
     models = {}
     for test in tests:
         models.setdefault(model_name(test), test)
-    order = sorted(models, key=lambda k: not k.startswith("tb_top"))
+    count = {key: sum(1 for t in tests if model_name(t) == key) for key in models}
+    order = sorted(models, key=lambda k: (not k.startswith("tb_top"), -count[k]))
     print("coverage: %d tests on %d models, %d jobs" % (len(tests), len(models), jobs), flush=True)
-    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        built = dict(zip(order, pool.map(lambda k: build(k, models[k], build_dir), order)))
+    built = {}
+    results = {}
+    queue = []
+    lock = threading.Condition()
+    for number, key in enumerate(order):
+        heapq.heappush(queue, (1, number, "build", key))
+    active = [0]
 
-    # Run the tests of every model that built
-    runnable = [t for t in tests if built[model_name(t)]]
-    runnable.sort(key=lambda t: not t["name"].startswith("top_"))
-    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        results = list(pool.map(lambda t: run(t, model_name(t), build_dir, timeout), runnable))
+    def worker():
+        while True:
+            with lock:
+                while not queue and active[0]:
+                    lock.wait()
+                if not queue:
+                    lock.notify_all()
+                    return
+                _, number, kind, item = heapq.heappop(queue)
+                active[0] += 1
+            if kind == "build":
+                ok = build(item, models[item], build_dir)
+                with lock:
+                    built[item] = ok
+                    mine = [t for t in tests if model_name(t) == item] if ok else []
+                    for test in mine:
+                        rank = 0 if test["name"].startswith("top_") else 2
+                        heapq.heappush(queue, (rank, tests.index(test), "run", test["name"]))
+            else:
+                test = next(t for t in tests if t["name"] == item)
+                ok = run(test, model_name(test), build_dir, timeout)
+                with lock:
+                    results[item] = ok
+            with lock:
+                active[0] -= 1
+                lock.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
     data = [os.path.join(build_dir, "data", t["name"] + ".dat")
-            for t, ok in zip(runnable, results) if ok]
+            for t in tests if results.get(t["name"])]
     failed = [k for k, ok in built.items() if not ok]
-    failed += [t["name"] for t, ok in zip(runnable, results) if not ok]
+    failed += [t["name"] for t in tests
+               if built.get(model_name(t)) and not results[t["name"]] and not t["xfail"]]
     if not data:
         print("coverage: no coverage data")
         return EXIT_NOT_MEASURED
