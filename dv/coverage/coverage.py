@@ -28,7 +28,7 @@ VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-initial", "unique", "--x-assign", "fast", "--timescale", "1ns/1ps",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-fno-inline",
-    "--output-split", "20000", "--output-split-cfuncs", "2000",
+    "--output-split", "20000", "--output-split-cfuncs", "2000", "--output-groups", "0",
 ]
 
 # Optimization of the generated C++. The model runs at -O1 and code that runs once at -O0. A file
@@ -124,7 +124,7 @@ def build(key, test, build_dir):
     with open(os.path.join(model_dir, "files.f"), "w") as handle:
         handle.write("\n".join(files) + "\n")
     obj = os.path.join(model_dir, "obj")
-    command = (["verilator"] + VERILATOR_FLAGS + ["-j", str(BUILD_JOBS)] +
+    command = (["verilator"] + VERILATOR_FLAGS +
                ["-f", os.path.join(model_dir, "files.f"), "--top-module", test["top"],
                 "--Mdir", obj, "-o", "sim"] + test["params"])
     start = time.time()
