@@ -17,9 +17,8 @@ include dv/coverage/coverage.mk
 
 all: check
 
-# The test command: coverage is left out while the testbench does not yet run
-# under Verilator (see the README's known issues)
-check: lint test elab formal mutants
+# The test command
+check: lint test elab formal mutants coverage
 
 # Lint: Verilator -Wall and slang on each shipped build
 lint:
