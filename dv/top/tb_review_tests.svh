@@ -47,7 +47,7 @@ for (genvar n = 0; n < NODES; n++) begin : g_review
         review_beat(rx_current, n, g_node[n].rx_tdata, g_node[n].rx_tkeep, g_node[n].rx_tlast, 0);
       if (g_node[n].m_axi_awvalid && g_node[n].m_axi_awready)
         for (int i = 0; i <= g_node[n].m_axi_awlen; i++) begin
-          longint unsigned line = (g_node[n].m_axi_awaddr >> 6) + i;
+          automatic longint unsigned line = (g_node[n].m_axi_awaddr >> 6) + i;
           if (review_aw[n].exists(line)) review_aw[n][line]++;
           else review_aw[n][line] = 1;
         end
