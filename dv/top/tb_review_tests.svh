@@ -5,6 +5,10 @@ frame review_tx[NODES][$];
 frame review_rx[NODES][$];
 int review_aw[NODES][longint unsigned];
 
+// PSNs already copied by the late-duplicate injector. The set is kept out of the task, because
+// a forked process cannot write an associative array it shares with its parent in Verilator.
+bit review_copied[int];
+
 // Rebuild the frames at every stream and count AW bursts per memory line
 function automatic void review_beat(ref frame current, input int node, input bit [511:0] data,
                                     input bit [63:0] keep, input bit last, input bit transmit);
@@ -43,7 +47,7 @@ for (genvar n = 0; n < NODES; n++) begin : g_review
         review_beat(rx_current, n, g_node[n].rx_tdata, g_node[n].rx_tkeep, g_node[n].rx_tlast, 0);
       if (g_node[n].m_axi_awvalid && g_node[n].m_axi_awready)
         for (int i = 0; i <= g_node[n].m_axi_awlen; i++) begin
-          longint unsigned line = (g_node[n].m_axi_awaddr >> 6) + i;
+          automatic longint unsigned line = (g_node[n].m_axi_awaddr >> 6) + i;
           if (review_aw[n].exists(line)) review_aw[n][line]++;
           else review_aw[n][line] = 1;
         end
@@ -394,7 +398,6 @@ task automatic test_dup_get_credit();
     wqe list[$];
     int values[NUM_COUNTERS];
     int scanned = 0;
-    bit copied[int];
     string label = $sformatf("dup_get_credit mode %0d", mode);
     bit injecting = (mode == 1);
 
@@ -404,14 +407,15 @@ task automatic test_dup_get_credit();
     else begin
       net.duplicate_mask[0] = 0;
       scanned = review_tx[1].size();
+      review_copied.delete();
       fork
         while (injecting) begin
           @(posedge clk);
           while (scanned < review_tx[1].size()) begin
             frame r = review_tx[1][scanned++];
             if (r.b.size() < 64 || r.frame_type() != FT_RESP || r.b[45] != 0) continue;
-            if (copied.exists(r.field(48, 3))) continue;
-            copied[r.field(48, 3)] = 1;
+            if (review_copied.exists(r.field(48, 3))) continue;
+            review_copied[r.field(48, 3)] = 1;
             foreach (review_tx[0][i])
             if (is_request(review_tx[0][i], 1) && review_tx[0][i].field(48, 3) == r.field(48, 3))
               for (int c = 0; c < 3; c++) begin
