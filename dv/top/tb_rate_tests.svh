@@ -356,7 +356,11 @@ task automatic test_latency();
       completion_worst = int'(cqe_write_log[cqe] - rx_log[ack].last);
   end
 
-  // Report the figures against the later release's targets
+  // Check both figures against their targets
+  check(request_worst <= request_target, $sformatf(
+        "latency: doorbell to first REQ beat %0d cycles within %0d", request_worst, request_target));
+  check(completion_worst <= completion_target, $sformatf(
+        "latency: ACK to CQE %0d cycles within %0d", completion_worst, completion_target));
   $display("[%0t] latency: doorbell W to first REQ beat %0d cycles, target %0d (24 + 2 x %0d), %s",
            $time, request_worst, request_target, mem_latency[0],
            request_worst <= request_target ? "met" : "missed");
