@@ -278,10 +278,15 @@ Takes REQ frames from the parser and walks their records. PUT data is
 written to RADDR with realignment and WSTRB, split at 4 KB boundaries (write
 client 0). Each GET record becomes a response descriptor on ``m_desc_*``
 (``m_desc_dup`` for a duplicate frame). A frame completes when every write
-has its B response, in acceptance order. Completion pulses ``cmp_*`` to the
-receive window, then either ``ack_req_*`` (PUT-only frame) or a job on
-``m_job_*`` naming the frame's source, PSN and response record count. A
-duplicate frame writes nothing and completes at once in order.
+has its B response, in acceptance order. Each FADD and CAS record of an
+original frame goes to the atomic unit on ``m_atom_*`` and becomes a
+response descriptor as well, so the response record count covers GETs and
+atomics. A frame completes when every write has its B response and the
+atomic unit reports none of the frame's atomics outstanding. Completion
+pulses ``cmp_*`` to the receive window, then either ``ack_req_*`` (frame
+without response records) or a job on ``m_job_*`` naming the frame's source,
+PSN and response record count. A duplicate frame writes nothing, executes no
+atomic and completes at once in order.
 
 The responder is made of four modules:
 
@@ -296,6 +301,34 @@ Module                 Contents
 ``mr_req_complete``    frame queue, in-order completion and the job queue
 =====================  =====================================================
 
+Atomic unit (``mr_atomic``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Executes FADD and CAS for the lane through read client 3 and write client 3.
+Atomics wait in a queue in walk order. The head takes a free context and the
+lock of its word's hash, and its read is issued in the same cycle. A head
+whose hash is locked waits, and the atomics behind it wait with it. Eight
+contexts run at once, each holding one lock.
+
+The lock table has 64 entries, held in flops. The hash is RADDR bits 63:3
+folded by XOR into 6 bits (bit i is the XOR of address bits 3 + i + 6k), so
+two atomics on one word always share a lock, and atomics on different words
+that share a hash are serialized too.
+
+The read returns a beat, from which the word at RADDR bits 5:3 is taken. The
+new value is formed in two stages, the low 32 bits of the add and compare in
+the first and the high 32 bits in the second. A FADD, or a CAS whose compare
+holds, then writes one beat with an 8-byte strobe and waits for its B
+response. A failed CAS writes nothing. A finished context writes the
+original value and the sequence number to the replay cache, releases its
+lock and reports its frame tag, one context a cycle.
+
+The replay cache is a RAM of 32 entries for each of
+the 32 sources, indexed by source and sequence number modulo 32, with 80
+bits an entry (sequence and original value). Its read port serves the RESP
+builder. ``frame_busy`` has one bit per responder frame tag, set while an
+atomic of that frame is queued or executing.
+
 RESP builder (``mr_resp_build``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -304,7 +337,11 @@ each) and in a small shared pool for duplicates. A descriptor of a duplicate
 that finds the pool full is not stored, and the job of that frame then has
 fewer records; the builder drops such a job and counts it. For each job, in
 order, it reads the GET data (read client 2), builds the records and offers
-a RESP frame on ``m_frame_*`` once all its data is present. Descriptors are
+a RESP frame on ``m_frame_*`` once all its data is present. The data chunk
+of an atomic record is read from the replay cache while the record is set
+up and is written with the record's pad chunk. It is zero when the entry
+holds another sequence number. The record then passes the read engine
+without a memory read. Descriptors are
 freed when the frame has been sent.
 
 ``mr_resp_build`` connects these modules and holds the RESP buffer banks and
@@ -327,7 +364,7 @@ Takes RESP frames from the parser, reads the WQE header of each record's
 slot (image port 1) for LADDR, and writes the GET data there with
 realignment (write client 1). When every write of the frame has its B
 response it pulses ``land_done_*``. Atomic results go to commit on
-``result_*`` (later release).
+``result_*``.
 
 The record parser (``mr_land_parse``) reads the headers, issues the image
 reads and fills the command, data and LADDR queues. The writer

@@ -548,21 +548,51 @@ d < 256, not received before                   accepted and executed
 d < 256, received, not completed               dropped (RX_EXECUTING)
 d < 256 and completed, or PSN within 256       answered again (RX_DUP_REQ): PUTs
 below the ACK PSN                              are not written again, GETs are
-                                               read again
+                                               read again, atomics are answered
+                                               from the replay cache
 anything else                                  dropped (RX_OUT_OF_WINDOW)
 =============================================  ===================================
 
-An accepted frame's PUT data is written to RADDR. Its GETs are read after
-every write of the frame has its B response. A frame completes when every
-write has its B response, and frames of one port complete in the order they
-were accepted. Completion marks the PSN completed and advances the window's
+An accepted frame's PUT data is written to RADDR and its atomics are
+executed. Its GETs are read after every write of the frame has its B
+response. A frame completes when every PUT write has its B response and every
+atomic has executed, and frames of one port complete in the order they were
+accepted. Completion marks the PSN completed and advances the window's
 ACK PSN over the completed run. A frame with only PUT records is then
 answered by an ACK, and ACKs for one source coalesce. A frame with GET or
 atomic records is answered by a RESP frame.
 
-This release validates and dispatches FADD and CAS but does not execute them
-at the responder, so a frame that holds one is never answered and its
-requests never complete. Software must not post atomics yet.
+Atomics
+^^^^^^^
+
+A FADD or CAS acts on the 64-bit little-endian word at RADDR, which is 8-byte
+aligned. It reads the word (the original value) and then:
+
+* FADD writes the original value plus OPERAND_A, modulo 2\ :sup:`64`.
+* CAS writes OPERAND_B when the original value equals OPERAND_A. When it
+  differs, nothing is written.
+
+Atomics on one word execute one at a time, whichever source or frame they
+come from, so the results on a word form one serialization. Atomics of one
+frame on the same word execute in record order. Atomics on different words
+execute in parallel. An atomic has executed when its write has its B
+response, or once its word is read for a CAS that writes nothing.
+
+Each executed atomic stores its original value and its atomic sequence
+number in the replay cache. The cache holds 32 entries per source, indexed
+by the sequence number modulo 32, and a requester never has more than 32
+atomics outstanding, so an entry is not overwritten before its RESP has
+landed. The RESP record of an atomic carries the original value from the
+cache, then 8 zero bytes.
+
+An atomic in a duplicate frame never executes again. Its RESP record
+carries the cached original value when the entry holds the record's
+sequence number. When the entry holds another sequence number (the
+requester has moved 32 atomics on, or the session changed), the record
+carries zero in place of the original value. Such a RESP can only answer a
+frame that the requester has already retired, and it is dropped there. The
+cache is not cleared when a peer is reopened, and reset leaves its contents
+undefined.
 
 The responder reserves response descriptors for each source equal to the
 response credit, and a requester never has more GET and atomic records
@@ -640,9 +670,16 @@ GET landing and a PUT reading the same local      order free, unless a fence sep
 bytes, same epoch
 two GETs landing on overlapping local bytes,      order free; each byte ends with one of the
 same epoch                                        returned values
-FADD and CAS on one remote word                   executed one at a time in some order
-                                                  (later release); the results form one valid
-                                                  serialization
+FADD and CAS on one remote word, from any         executed one at a time in some order; the
+sources                                           results form one valid serialization
+atomic and PUT on the same remote word, same      order free; the atomic's original value is the
+epoch                                             word before or after the PUT, and each byte of
+                                                  the word ends with the PUT's value or the
+                                                  atomic's written value
+atomic and GET on the same remote word, same      order free; each byte the GET returns is the
+epoch                                             value before or after the atomic
+atomic and PUT or GET on one word, separated by   executed in ring order
+a fence
 requests from two engines to one remote address   order free between engines
 WQEs to a peer that goes DOWN                     those answered complete normally, the rest
                                                   with PEER_DOWN
