@@ -566,7 +566,9 @@ Atomics
 ^^^^^^^
 
 A FADD or CAS acts on the 64-bit little-endian word at RADDR, which is 8-byte
-aligned. It reads the word (the original value) and then:
+aligned. The operands and the original value travel big-endian in the
+records, like every other multi-byte field. The atomic reads the word (the
+original value) and then:
 
 * FADD writes the original value plus OPERAND_A, modulo 2\ :sup:`64`.
 * CAS writes OPERAND_B when the original value equals OPERAND_A. When it
