@@ -247,22 +247,6 @@ module mr_lane #(
   assign s_cqe_bid = wr_bid;
   assign s_cqe_bresp = wr_bresp;
 
-  // Atomic clients are not built yet
-  assign rd_arvalid[MR_RDC_ATOMIC] = 1'b0;
-  assign rd_araddr[MR_RDC_ATOMIC*64+:64] = 64'd0;
-  assign rd_arlen[MR_RDC_ATOMIC*8+:8] = 8'd0;
-  assign rd_arid[MR_RDC_ATOMIC*8+:8] = 8'd0;
-  assign rd_rready[MR_RDC_ATOMIC] = 1'b1;
-  assign wr_awvalid[MR_WRC_ATOMIC] = 1'b0;
-  assign wr_awaddr[MR_WRC_ATOMIC*64+:64] = 64'd0;
-  assign wr_awlen[MR_WRC_ATOMIC*8+:8] = 8'd0;
-  assign wr_awid[MR_WRC_ATOMIC*8+:8] = 8'd0;
-  assign wr_wvalid[MR_WRC_ATOMIC] = 1'b0;
-  assign wr_wdata[MR_WRC_ATOMIC*DATA_W+:DATA_W] = {DATA_W{1'b0}};
-  assign wr_wstrb[MR_WRC_ATOMIC*DATA_W/8+:DATA_W/8] = {(DATA_W / 8) {1'b0}};
-  assign wr_wlast[MR_WRC_ATOMIC] = 1'b0;
-  assign wr_bready[MR_WRC_ATOMIC] = 1'b1;
-
   // Packer to reliability
   wire              resp_held;
   wire              frm_valid;
@@ -564,6 +548,16 @@ module mr_lane #(
   wire              responder_idle;
   wire              responder_dup_no_space;
   wire              responder_mem_error;
+  wire              atom_valid;
+  wire              atom_ready;
+  wire [       4:0] atom_tag;
+  wire [       7:0] atom_src;
+  wire              atom_cas;
+  wire [      15:0] atom_aseq;
+  wire [      63:0] atom_raddr;
+  wire [      63:0] atom_operand_a;
+  wire [      63:0] atom_operand_b;
+  wire [      31:0] atom_frame_busy;
 
   mr_responder #(
       .DATA_W(DATA_W),
@@ -618,9 +612,78 @@ module mr_lane #(
       .m_job_psn(job_psn),
       .m_job_records(job_records),
       .m_job_dup(job_dup),
+      .m_atom_valid(atom_valid),
+      .m_atom_ready(atom_ready),
+      .m_atom_tag(atom_tag),
+      .m_atom_src(atom_src),
+      .m_atom_cas(atom_cas),
+      .m_atom_aseq(atom_aseq),
+      .m_atom_raddr(atom_raddr),
+      .m_atom_operand_a(atom_operand_a),
+      .m_atom_operand_b(atom_operand_b),
+      .atom_frame_busy(atom_frame_busy),
       .responder_idle(responder_idle),
       .cnt_dup_no_space(responder_dup_no_space),
       .cnt_mem_error(responder_mem_error)
+  );
+
+  // Atomic execution and replay cache
+  wire                         cache_rd_en;
+  wire [$clog2(NUM_PEERS)-1:0] cache_rd_peer;
+  wire [                  4:0] cache_rd_index;
+  wire [                 15:0] cache_rd_aseq;
+  wire [                 63:0] cache_rd_value;
+  wire                         atomic_idle;
+  wire                         atomic_mem_error;
+
+  mr_atomic #(
+      .DATA_W(DATA_W),
+      .PEER_W($clog2(NUM_PEERS))
+  ) u_atomic (
+      .clk(clk),
+      .rst(rst),
+      .s_atom_valid(atom_valid),
+      .s_atom_ready(atom_ready),
+      .s_atom_tag(atom_tag),
+      .s_atom_src(atom_src),
+      .s_atom_cas(atom_cas),
+      .s_atom_aseq(atom_aseq),
+      .s_atom_raddr(atom_raddr),
+      .s_atom_operand_a(atom_operand_a),
+      .s_atom_operand_b(atom_operand_b),
+      .frame_busy(atom_frame_busy),
+      .m_rd_arvalid(rd_arvalid[MR_RDC_ATOMIC]),
+      .m_rd_arready(rd_arready[MR_RDC_ATOMIC]),
+      .m_rd_araddr(rd_araddr[MR_RDC_ATOMIC*64+:64]),
+      .m_rd_arlen(rd_arlen[MR_RDC_ATOMIC*8+:8]),
+      .m_rd_arid(rd_arid[MR_RDC_ATOMIC*8+:8]),
+      .m_rd_rvalid(rd_rvalid[MR_RDC_ATOMIC]),
+      .m_rd_rready(rd_rready[MR_RDC_ATOMIC]),
+      .m_rd_rdata(rd_rdata),
+      .m_rd_rid(rd_rid),
+      .m_rd_rlast(rd_rlast),
+      .m_rd_rresp(rd_rresp),
+      .m_wr_awvalid(wr_awvalid[MR_WRC_ATOMIC]),
+      .m_wr_awready(wr_awready[MR_WRC_ATOMIC]),
+      .m_wr_awaddr(wr_awaddr[MR_WRC_ATOMIC*64+:64]),
+      .m_wr_awlen(wr_awlen[MR_WRC_ATOMIC*8+:8]),
+      .m_wr_awid(wr_awid[MR_WRC_ATOMIC*8+:8]),
+      .m_wr_wvalid(wr_wvalid[MR_WRC_ATOMIC]),
+      .m_wr_wready(wr_wready[MR_WRC_ATOMIC]),
+      .m_wr_wdata(wr_wdata[MR_WRC_ATOMIC*DATA_W+:DATA_W]),
+      .m_wr_wstrb(wr_wstrb[MR_WRC_ATOMIC*DATA_W/8+:DATA_W/8]),
+      .m_wr_wlast(wr_wlast[MR_WRC_ATOMIC]),
+      .m_wr_bvalid(wr_bvalid[MR_WRC_ATOMIC]),
+      .m_wr_bready(wr_bready[MR_WRC_ATOMIC]),
+      .m_wr_bid(wr_bid),
+      .m_wr_bresp(wr_bresp),
+      .cache_rd_en(cache_rd_en),
+      .cache_rd_peer(cache_rd_peer),
+      .cache_rd_index(cache_rd_index),
+      .cache_rd_aseq(cache_rd_aseq),
+      .cache_rd_value(cache_rd_value),
+      .atomic_idle(atomic_idle),
+      .cnt_mem_error(atomic_mem_error)
   );
 
   // RESP builder
@@ -676,6 +739,11 @@ module mr_lane #(
       .m_rd_rid(rd_rid),
       .m_rd_rlast(rd_rlast),
       .m_rd_rresp(rd_rresp),
+      .cache_rd_en(cache_rd_en),
+      .cache_rd_peer(cache_rd_peer),
+      .cache_rd_index(cache_rd_index),
+      .cache_rd_aseq(cache_rd_aseq),
+      .cache_rd_value(cache_rd_value),
       .m_frame_valid(resp_frame_valid),
       .m_frame_ready(resp_frame_ready),
       .m_frame_peer(resp_frame_peer),
@@ -951,7 +1019,7 @@ module mr_lane #(
 
   // Busy peers and idle
   assign peer_busy = peer_tx_busy | src_busy | peer_resp_busy | peer_answered_busy;
-  assign lane_idle = packer_idle && rx_idle && responder_idle && resp_idle && rel_idle &&
+  assign lane_idle = packer_idle && rx_idle && responder_idle && atomic_idle && resp_idle && rel_idle &&
       land_idle && tx_idle && port_idle;
 
   // Counters of this lane
@@ -968,8 +1036,8 @@ module mr_lane #(
     cnt_lane[MR_CNT_TX_ACK] = tx_cnt_ack;
     cnt_lane[MR_CNT_RETRANSMITS] = rel_retransmit;
     cnt_lane[MR_CNT_TIMEOUTS] = rel_timeout;
-    cnt_lane[MR_CNT_MEM_ERRORS] = packer_mem_error | responder_mem_error | resp_mem_error |
-        land_mem_error;
+    cnt_lane[MR_CNT_MEM_ERRORS] = packer_mem_error | responder_mem_error | atomic_mem_error |
+        resp_mem_error | land_mem_error;
   end
   assign cnt_inc = cnt_lane;
 

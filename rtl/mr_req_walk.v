@@ -45,6 +45,17 @@ module mr_req_walk #(
     output wire [      12:0] m_desc_length,
     output wire [      15:0] m_desc_rkey,
 
+    // Atomics of original frames
+    output wire             m_atom_valid,
+    input  wire             m_atom_ready,
+    output wire [TAG_W-1:0] m_atom_tag,
+    output wire [      7:0] m_atom_src,
+    output wire             m_atom_cas,
+    output wire [     15:0] m_atom_aseq,
+    output wire [     63:0] m_atom_raddr,
+    output wire [     63:0] m_atom_operand_a,
+    output wire [     63:0] m_atom_operand_b,
+
     // Walked frames, in acceptance order
     output wire             m_frm_valid,
     input  wire             m_frm_ready,
@@ -167,6 +178,8 @@ module mr_req_walk #(
   wire [           15:0] hdr_slot = {hdr[39:32], hdr[47:40]};
   wire [           15:0] hdr_aseq = {hdr[55:48], hdr[63:56]};
   reg  [  MR_ADDR_W-1:0] hdr_raddr;
+  reg  [           63:0] operand_a;
+  reg  [           63:0] operand_b;
 
   always @(*) begin
     for (b = 0; b < 8; b = b + 1) hdr_raddr[(7-b)*8+:8] = hdr[(8+b)*8+:8];
@@ -204,12 +217,14 @@ module mr_req_walk #(
   wire data_push_want = (in_hdr || in_data) && write_rec && (take != 0);
   wire put_push_want = in_hdr && hdr_put && !dup_reg;
   wire cmd_push_want = put_push_want || frame_done;
-  wire desc_push_want = in_hdr && hdr_get;
+  wire desc_push_want = in_hdr && (hdr_get || hdr_atomic);
+  wire atom_push_want = in_hdr && hdr_atomic && !dup_reg;
 
   wire beats_ok = (walk_state_reg == WALK_CLOSE) || (win0_valid && (!need_win1 || win1_valid));
   wire                   step = (walk_state_reg != WALK_IDLE) && beats_ok &&
       (!data_push_want || m_data_ready) && (!cmd_push_want || m_cmd_ready) &&
-      (!desc_push_want || m_desc_ready) && (!frame_done || m_frm_ready);
+      (!desc_push_want || m_desc_ready) && (!atom_push_want || m_atom_ready) &&
+      (!frame_done || m_frm_ready);
 
   wire data_push = step && data_push_want;
   wire cmd_push = step && cmd_push_want;
@@ -309,6 +324,23 @@ module mr_req_walk #(
   assign m_desc_raddr = hdr_raddr;
   assign m_desc_length = {1'b0, hdr_lenm1} + 13'd1;
   assign m_desc_rkey = hdr_rkey;
+
+  // Take the big-endian operands from the data chunk after the header
+  always @(*) begin
+    for (b = 0; b < 8; b = b + 1) begin
+      operand_a[(7-b)*8+:8] = pair_shifted[b*8+:8];
+      operand_b[(7-b)*8+:8] = pair_shifted[(8+b)*8+:8];
+    end
+  end
+
+  assign m_atom_valid = step && atom_push_want;
+  assign m_atom_tag = tag_reg;
+  assign m_atom_src = src_reg;
+  assign m_atom_cas = (hdr_opcode == MR_OP_CAS);
+  assign m_atom_aseq = hdr_aseq;
+  assign m_atom_raddr = hdr_raddr;
+  assign m_atom_operand_a = operand_a;
+  assign m_atom_operand_b = operand_b;
 
   assign m_frm_valid = frm_push;
   assign m_frm_tag = tag_reg;

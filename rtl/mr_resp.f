@@ -3,6 +3,7 @@ ${MR_ROOT}/rtl/mr_put_write.v
 ${MR_ROOT}/rtl/mr_get_desc.v
 ${MR_ROOT}/rtl/mr_req_complete.v
 ${MR_ROOT}/rtl/mr_responder.v
+${MR_ROOT}/rtl/mr_atomic.v
 ${MR_ROOT}/rtl/mr_resp_store.v
 ${MR_ROOT}/rtl/mr_resp_setup.v
 ${MR_ROOT}/rtl/mr_resp_build.v

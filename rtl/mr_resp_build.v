@@ -42,6 +42,13 @@ module mr_resp_build #(
     input  wire              m_rd_rlast,
     input  wire [       1:0] m_rd_rresp,
 
+    // Replay cache of atomic results
+    output wire                         cache_rd_en,
+    output wire [$clog2(NUM_PEERS)-1:0] cache_rd_peer,
+    output wire [                  4:0] cache_rd_index,
+    input  wire [                 15:0] cache_rd_aseq,
+    input  wire [                 63:0] cache_rd_value,
+
     // RESP frames to the TX arbiter
     output wire              m_frame_valid,
     input  wire              m_frame_ready,
@@ -163,6 +170,7 @@ module mr_resp_build #(
   wire                  cmd_valid;
   wire                  cmd_ready;
   wire                  cmd_close;
+  wire                  cmd_skip;
   wire [   FSLOT_W-1:0] cmd_fslot;
   wire [          63:0] cmd_raddr;
   wire [          12:0] cmd_length;
@@ -222,9 +230,15 @@ module mr_resp_build #(
       .set_wr_beat(set_wr_beat),
       .set_wr_data(set_wr_data),
       .set_wr_be(set_wr_be),
+      .cache_rd_en(cache_rd_en),
+      .cache_rd_peer(cache_rd_peer),
+      .cache_rd_index(cache_rd_index),
+      .cache_rd_aseq(cache_rd_aseq),
+      .cache_rd_value(cache_rd_value),
       .m_cmd_valid(cmd_valid),
       .m_cmd_ready(cmd_ready),
       .m_cmd_close(cmd_close),
+      .m_cmd_skip(cmd_skip),
       .m_cmd_fslot(cmd_fslot),
       .m_cmd_raddr(cmd_raddr),
       .m_cmd_length(cmd_length),
@@ -267,6 +281,7 @@ module mr_resp_build #(
       .s_cmd_valid(cmd_valid),
       .s_cmd_ready(cmd_ready),
       .s_cmd_close(cmd_close),
+      .s_cmd_skip(cmd_skip),
       .s_cmd_fslot(cmd_fslot),
       .s_cmd_raddr(cmd_raddr),
       .s_cmd_length(cmd_length),

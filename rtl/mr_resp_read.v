@@ -8,10 +8,11 @@ module mr_resp_read #(
     input wire clk,
     input wire rst,
 
-    // Read commands, one a GET record
+    // Read commands, one a response record
     input  wire               s_cmd_valid,
     output wire               s_cmd_ready,
     input  wire               s_cmd_close,
+    input  wire               s_cmd_skip,
     input  wire [FSLOT_W-1:0] s_cmd_fslot,
     input  wire [       63:0] s_cmd_raddr,
     input  wire [       12:0] s_cmd_length,
@@ -55,7 +56,7 @@ module mr_resp_read #(
   localparam integer CTX_W = 5;
   localparam integer CTXS = 1 << CTX_W;
   localparam integer SOUT_W = 8;
-  localparam integer ARC_W = 1 + FSLOT_W + MR_ADDR_W + MR_LEN_W + POS_W;
+  localparam integer ARC_W = 2 + FSLOT_W + MR_ADDR_W + MR_LEN_W + POS_W;
 
   integer i;
   integer c;
@@ -77,15 +78,16 @@ module mr_resp_read #(
       .rst(rst),
       .s_valid(s_cmd_valid),
       .s_ready(s_cmd_ready),
-      .s_data({s_cmd_close, s_cmd_fslot, s_cmd_raddr, s_cmd_length, s_cmd_pos}),
+      .s_data({s_cmd_skip, s_cmd_close, s_cmd_fslot, s_cmd_raddr, s_cmd_length, s_cmd_pos}),
       .m_valid(arc_valid),
       .m_ready(arc_pop),
       .m_data(arc_head),
       .count(arc_count)
   );
 
-  wire                  arc_close = arc_head[ARC_W-1];
-  wire [   FSLOT_W-1:0] arc_fslot = arc_head[ARC_W-2-:FSLOT_W];
+  wire                  arc_skip = arc_head[ARC_W-1];
+  wire                  arc_close = arc_head[ARC_W-2];
+  wire [   FSLOT_W-1:0] arc_fslot = arc_head[ARC_W-3-:FSLOT_W];
   wire [ MR_ADDR_W-1:0] arc_addr = arc_head[POS_W+MR_LEN_W+:MR_ADDR_W];
   wire [  MR_LEN_W-1:0] arc_length = arc_head[POS_W+:MR_LEN_W];
   wire [     POS_W-1:0] arc_dpos = arc_head[POS_W-1:0];
@@ -98,6 +100,7 @@ module mr_resp_read #(
   reg                   rprep_valid_reg;
   reg                   rprep_phase_reg;
   reg                   rprep_close_reg;
+  reg                   rprep_skip_reg;
   reg  [   FSLOT_W-1:0] rprep_fslot_reg;
   reg  [ MR_ADDR_W-1:0] rprep_addr_reg;
   reg                   rprep_split_reg;
@@ -128,8 +131,9 @@ module mr_resp_read #(
     end
   end
   wire rprep_last = rprep_phase_reg || !rprep_split_reg;
-  wire ar_load = rprep_valid_reg && ar_free && ctx_free;
-  wire rprep_done = ar_load && rprep_last;
+  // An atomic record's data is already in the buffer, so it only passes its close
+  wire ar_load = rprep_valid_reg && !rprep_skip_reg && ar_free && ctx_free;
+  wire rprep_done = (ar_load && rprep_last) || (rprep_valid_reg && rprep_skip_reg);
   wire close_now = rprep_done && rprep_close_reg;
   assign arc_pop = arc_valid && (!rprep_valid_reg || rprep_done);
 
@@ -152,6 +156,7 @@ module mr_resp_read #(
   always @(posedge clk) begin
     if (arc_pop) begin
       rprep_close_reg <= arc_close;
+      rprep_skip_reg  <= arc_skip;
       rprep_fslot_reg <= arc_fslot;
       rprep_addr_reg  <= {arc_addr[MR_ADDR_W-1:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}};
       rprep_split_reg <= arc_split;

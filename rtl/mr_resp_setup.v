@@ -37,6 +37,13 @@ module mr_resp_setup #(
     output wire              drop_skip,
     output wire [  POOL_W:0] drop_count,
 
+    // Replay cache of atomic results, data in the next cycle
+    output wire              cache_rd_en,
+    output wire [PEER_W-1:0] cache_rd_peer,
+    output wire [       4:0] cache_rd_index,
+    input  wire [      15:0] cache_rd_aseq,
+    input  wire [      63:0] cache_rd_value,
+
     // Buffer space and frame slots freed by a sent frame
     input wire             frame_freed,
     input wire [POS_W-1:0] frame_freed_end,
@@ -53,10 +60,11 @@ module mr_resp_setup #(
     output wire [    DATA_W-1:0] set_wr_data,
     output wire [  DATA_W/8-1:0] set_wr_be,
 
-    // Read commands, one a GET record
+    // Read commands, one a record
     output wire               m_cmd_valid,
     input  wire               m_cmd_ready,
     output wire               m_cmd_close,
+    output wire               m_cmd_skip,
     output wire [FSLOT_W-1:0] m_cmd_fslot,
     output wire [       63:0] m_cmd_raddr,
     output wire [       12:0] m_cmd_length,
@@ -104,6 +112,7 @@ module mr_resp_setup #(
   localparam [3:0] SET_PAD = 4'd7;
   localparam [3:0] SET_HEAD = 4'd8;
   localparam [3:0] SET_JOB = 4'd9;
+  localparam [3:0] SET_CACHE = 4'd10;
 
   localparam [POS_W-1:0] BUF_BYTES_V = BUF_BYTES[POS_W-1:0];
   localparam [FSLOT_W:0] FSLOTS_V = FSLOTS[FSLOT_W:0];
@@ -205,6 +214,10 @@ module mr_resp_setup #(
   wire [MR_KEY_W-1:0] cur_rkey = cur_desc_reg[MR_KEY_W-1:0];
   wire [11:0] cur_lenm1 = cur_length[11:0] - 12'd1;
 
+  wire [3:0] cur_opcode_rd = rec_rd_desc[DESC_W-1-:4];
+  wire rd_atomic = (cur_opcode_rd == MR_OP_FADD) || (cur_opcode_rd == MR_OP_CAS);
+  wire [4:0] rd_aseq_index = rec_rd_desc[MR_KEY_W+MR_LEN_W+MR_ADDR_W+:5];
+  wire cur_atomic = (cur_opcode == MR_OP_FADD) || (cur_opcode == MR_OP_CAS);
   wire [MR_LEN_W-1:0] rd_length = rec_rd_desc[MR_KEY_W+:MR_LEN_W];
   wire [11:0] rd_lenm1 = rd_length[11:0] - 12'd1;
   wire [MR_LEN_W-1:0] rd_padded = {rd_lenm1[11:4] + 9'd1, 4'b0000};
@@ -291,7 +304,11 @@ module mr_resp_setup #(
           set_state_reg <= SET_LATCH;
         end
         SET_LATCH: begin
-          set_state_reg <= (rd_length[3:0] != 4'd0) ? SET_PAD : SET_HEAD;
+          if (rd_atomic) set_state_reg <= SET_CACHE;
+          else set_state_reg <= (rd_length[3:0] != 4'd0) ? SET_PAD : SET_HEAD;
+        end
+        SET_CACHE: begin
+          set_state_reg <= SET_PAD;
         end
         SET_PAD: begin
           if (pad_step) set_state_reg <= SET_HEAD;
@@ -346,6 +363,19 @@ module mr_resp_setup #(
     if (start_ok) frame_start_reg <= round_alloc;
   end
 
+  // Take the atomic result from the replay cache, or zero for a stale entry
+  reg [63:0] atom_value_reg;
+
+  assign cache_rd_en = (set_state_reg == SET_LATCH) && rd_atomic;
+  assign cache_rd_peer = job_pidx;
+  assign cache_rd_index = rd_aseq_index;
+
+  always @(posedge clk) begin
+    if (set_state_reg == SET_CACHE) begin
+      atom_value_reg <= (cache_rd_aseq == cur_aseq) ? cache_rd_value : 64'd0;
+    end
+  end
+
   // Buffer writes of the setup
   wire [     POS_W-1:0] chunk_pos = (set_state_reg == SET_PAD) ? rec_end_reg - 16'd16 : pos_reg;
   wire [BUF_BEAT_W-1:0] chunk_beat = chunk_pos[BEAT_SHIFT+:BUF_BEAT_W];
@@ -367,7 +397,13 @@ module mr_resp_setup #(
     for (b = 0; b < 8; b = b + 1) hdr_chunk[64+b*8+:8] = cur_raddr[(7-b)*8+:8];
   end
 
-  wire [127:0] set_chunk = (set_state_reg == SET_PAD) ? 128'd0 : hdr_chunk;
+  reg [63:0] atom_value_be;
+  always @(*) begin
+    for (b = 0; b < 8; b = b + 1) atom_value_be[b*8+:8] = atom_value_reg[(7-b)*8+:8];
+  end
+
+  wire [127:0] pad_chunk = cur_atomic ? {64'd0, atom_value_be} : 128'd0;
+  wire [127:0] set_chunk = (set_state_reg == SET_PAD) ? pad_chunk : hdr_chunk;
   assign set_wr = pad_step || head_step;
   assign set_wr_beat = chunk_beat;
   assign set_wr_data = {(DATA_W / 128) {set_chunk}};
@@ -376,6 +412,7 @@ module mr_resp_setup #(
   // Read commands
   assign m_cmd_valid = head_step;
   assign m_cmd_close = last_rec;
+  assign m_cmd_skip = cur_atomic;
   assign m_cmd_fslot = fslot_reg;
   assign m_cmd_raddr = cur_raddr;
   assign m_cmd_length = cur_length;

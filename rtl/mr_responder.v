@@ -61,6 +61,18 @@ module mr_responder #(
     output wire [       6:0] m_job_records,
     output wire              m_job_dup,
 
+    // Atomics to execute, and the frames still waiting on one
+    output wire        m_atom_valid,
+    input  wire        m_atom_ready,
+    output wire [ 4:0] m_atom_tag,
+    output wire [ 7:0] m_atom_src,
+    output wire        m_atom_cas,
+    output wire [15:0] m_atom_aseq,
+    output wire [63:0] m_atom_raddr,
+    output wire [63:0] m_atom_operand_a,
+    output wire [63:0] m_atom_operand_b,
+    input  wire [31:0] atom_frame_busy,
+
     output wire responder_idle,
     output wire cnt_dup_no_space,
     output wire cnt_mem_error
@@ -139,6 +151,15 @@ module mr_responder #(
       .m_desc_raddr(walk_desc_raddr),
       .m_desc_length(walk_desc_length),
       .m_desc_rkey(walk_desc_rkey),
+      .m_atom_valid(m_atom_valid),
+      .m_atom_ready(m_atom_ready),
+      .m_atom_tag(m_atom_tag),
+      .m_atom_src(m_atom_src),
+      .m_atom_cas(m_atom_cas),
+      .m_atom_aseq(m_atom_aseq),
+      .m_atom_raddr(m_atom_raddr),
+      .m_atom_operand_a(m_atom_operand_a),
+      .m_atom_operand_b(m_atom_operand_b),
       .m_frm_valid(frm_valid),
       .m_frm_ready(frm_ready),
       .m_frm_tag(frm_tag),
@@ -228,6 +249,9 @@ module mr_responder #(
       .descs_out(descs_out)
   );
 
+  // A frame is written once its PUTs have their B responses and its atomics are done
+  wire head_done = head_written && !atom_frame_busy[head_tag];
+
   // Frame completion
   mr_req_complete #(
       .TAG_W (TAG_W),
@@ -244,7 +268,7 @@ module mr_responder #(
       .s_frm_gets(frm_gets),
       .s_frm_mark(desc_mark),
       .head_tag(head_tag),
-      .head_written(head_written),
+      .head_written(head_done),
       .head_mark(head_mark),
       .descs_out(descs_out),
       .frame_complete(frame_complete),

@@ -11,6 +11,8 @@ module tb_resp_build;
   localparam int MTU = 4096;
   localparam int WATCHDOG_CYCLES = 600000;
   localparam bit [3:0] OP_GET = 4'd2;
+  localparam bit [3:0] OP_FADD = 4'd3;
+  localparam bit [3:0] OP_CAS = 4'd4;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -58,6 +60,11 @@ module tb_resp_build;
   logic                 m_body_last;
   logic [NUM_PEERS-1:0] peer_resp_busy;
   logic                 resp_idle;
+  logic                 cache_rd_en;
+  logic [          4:0] cache_rd_peer;
+  logic [          4:0] cache_rd_index;
+  logic [         15:0] cache_rd_aseq;
+  logic [         63:0] cache_rd_value;
   logic                 cnt_mem_error;
 
   mr_resp_build #(
@@ -97,6 +104,11 @@ module tb_resp_build;
       .m_rd_rid(m_rd_rid),
       .m_rd_rlast(m_rd_rlast),
       .m_rd_rresp(m_rd_rresp),
+      .cache_rd_en(cache_rd_en),
+      .cache_rd_peer(cache_rd_peer),
+      .cache_rd_index(cache_rd_index),
+      .cache_rd_aseq(cache_rd_aseq),
+      .cache_rd_value(cache_rd_value),
       .m_frame_valid(m_frame_valid),
       .m_frame_ready(m_frame_ready),
       .m_frame_peer(m_frame_peer),
@@ -121,14 +133,36 @@ module tb_resp_build;
     return byte'(h[31:24] ^ h[15:8] ^ a[7:0]);
   endfunction
 
+  // Replay cache contents are a function of the source and index
+  function automatic bit [15:0] cache_aseq(int peer, int index);
+    bit [31:0] h = 32'(peer * 131 + index) * 32'h9E37_79B1;
+    return {h[31:21], 5'(index)};
+  endfunction
+
+  function automatic bit [63:0] cache_value(int peer, int index);
+    bit [31:0] h = 32'(peer * 977 + index * 7 + 1) * 32'h85EB_CA6B;
+    bit [31:0] l = 32'(peer * 31 + index * 1013 + 5) * 32'h9E37_79B1;
+    return {h, l};
+  endfunction
+
+  always @(posedge clk) begin
+    if (cache_rd_en) begin
+      cache_rd_aseq  <= cache_aseq(int'(cache_rd_peer), int'(cache_rd_index));
+      cache_rd_value <= cache_value(int'(cache_rd_peer), int'(cache_rd_index));
+    end
+  end
+
   // ------------------------------------------------------------------
   // Reference model
   // ------------------------------------------------------------------
   class Get;
+    bit [3:0] opcode = OP_GET;
     int length;
     bit [63:0] raddr;
     bit [15:0] rkey;
     bit [15:0] slot;
+    bit [15:0] aseq;
+    bit [63:0] result;
   endclass
 
   class Job;
@@ -141,17 +175,21 @@ module tb_resp_build;
       body.delete();
       foreach (gets[i]) begin
         automatic Get g = gets[i];
-        automatic bit [15:0] oplen = {OP_GET, 12'(g.length - 1)};
+        automatic bit [15:0] oplen = {g.opcode, 12'(g.length - 1)};
         body.push_back(oplen[15:8]);
         body.push_back(oplen[7:0]);
         body.push_back(g.rkey[15:8]);
         body.push_back(g.rkey[7:0]);
         body.push_back(g.slot[15:8]);
         body.push_back(g.slot[7:0]);
-        body.push_back(8'h00);
-        body.push_back(8'h00);
+        body.push_back(g.aseq[15:8]);
+        body.push_back(g.aseq[7:0]);
         for (int b = 7; b >= 0; b--) body.push_back(g.raddr[b*8+:8]);
-        for (int k = 0; k < g.length; k++) body.push_back(mem_byte(longint'(g.raddr + 64'(k))));
+        if (g.opcode == OP_GET) begin
+          for (int k = 0; k < g.length; k++) body.push_back(mem_byte(longint'(g.raddr + 64'(k))));
+        end else begin
+          for (int k = 7; k >= 0; k--) body.push_back(g.result[k*8+:8]);
+        end
         while (body.size() % 16 != 0) body.push_back(8'h00);
       end
     endfunction
@@ -207,13 +245,28 @@ module tb_resp_build;
     psn_of_peer[peer] = (psn_of_peer[peer] + 1) % (1 << 24);
     while (j.gets.size() < want) begin
       Get g = new();
+      g.opcode = OP_GET;
+      g.aseq = 16'd0;
       g.length = pick_length();
+      // Atomic records answered from the replay cache, one in eight with a stale entry
+      if ($urandom_range(0, 4) == 0) begin
+        automatic int index = $urandom_range(0, 31);
+        g.opcode = $urandom_range(0, 1) ? OP_FADD : OP_CAS;
+        g.length = 8;
+        g.aseq = cache_aseq(peer, index);
+        g.result = cache_value(peer, index);
+        if ($urandom_range(0, 7) == 0) begin
+          g.aseq = g.aseq ^ 16'h0400;
+          g.result = 64'd0;
+        end
+      end
       if (((g.length + 15) / 16) * 16 > budget) begin
         if (j.gets.size() > 0) break;
         g.length = budget;
       end
       budget -= ((g.length + 15) / 16) * 16;
       g.raddr = pick_address(g.length);
+      if (g.opcode != OP_GET) g.raddr[2:0] = 3'd0;
       g.rkey  = 16'($urandom);
       g.slot  = 16'($urandom_range(0, (1 << SLOT_W) - 1));
       j.gets.push_back(g);
@@ -229,9 +282,9 @@ module tb_resp_build;
       s_desc_valid <= 1'b1;
       s_desc_src <= 8'(j.peer);
       s_desc_dup <= j.dup;
-      s_desc_opcode <= OP_GET;
+      s_desc_opcode <= j.gets[i].opcode;
       s_desc_slot <= SLOT_W'(j.gets[i].slot);
-      s_desc_aseq <= 16'd0;
+      s_desc_aseq <= j.gets[i].aseq;
       s_desc_raddr <= j.gets[i].raddr;
       s_desc_length <= 13'(j.gets[i].length);
       s_desc_rkey <= j.gets[i].rkey;
@@ -538,6 +591,8 @@ module tb_resp_build;
     for (int n = 0; n < 8 * RESP_CREDIT; n++) begin
       automatic int peer = (n % 8) * 4 + 1;
       automatic Job j = make_job(peer, 1);
+      j.gets[0].opcode = OP_GET;
+      j.gets[0].aseq = 16'd0;
       j.gets[0].length = $urandom_range(1, 256);
       outstanding[peer] += 1;
       send_job(j, 1'b1);
@@ -604,6 +659,8 @@ module tb_resp_build;
     rst <= 1'b0;
     begin
       automatic Job j = make_job(peers[0], 1);
+      j.gets[0].opcode = OP_GET;
+      j.gets[0].aseq = 16'd0;
       j.gets[0].length = 40;
       s_job_valid <= 1'b0;
       outstanding[j.peer] += 1;

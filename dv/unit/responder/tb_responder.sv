@@ -65,6 +65,16 @@ module tb_responder;
   logic [        23:0] m_job_psn;
   logic [         6:0] m_job_records;
   logic                m_job_dup;
+  logic                m_atom_valid;
+  logic                m_atom_ready;
+  logic [         4:0] m_atom_tag;
+  logic [         7:0] m_atom_src;
+  logic                m_atom_cas;
+  logic [        15:0] m_atom_aseq;
+  logic [        63:0] m_atom_raddr;
+  logic [        63:0] m_atom_operand_a;
+  logic [        63:0] m_atom_operand_b;
+  logic [        31:0] atom_frame_busy;
   logic                responder_idle;
   logic                cnt_dup_no_space;
   logic                cnt_mem_error;
@@ -122,6 +132,16 @@ module tb_responder;
       .m_job_psn(m_job_psn),
       .m_job_records(m_job_records),
       .m_job_dup(m_job_dup),
+      .m_atom_valid(m_atom_valid),
+      .m_atom_ready(m_atom_ready),
+      .m_atom_tag(m_atom_tag),
+      .m_atom_src(m_atom_src),
+      .m_atom_cas(m_atom_cas),
+      .m_atom_aseq(m_atom_aseq),
+      .m_atom_raddr(m_atom_raddr),
+      .m_atom_operand_a(m_atom_operand_a),
+      .m_atom_operand_b(m_atom_operand_b),
+      .atom_frame_busy(atom_frame_busy),
       .responder_idle(responder_idle),
       .cnt_dup_no_space(cnt_dup_no_space),
       .cnt_mem_error(cnt_mem_error)
@@ -154,6 +174,7 @@ module tb_responder;
     byte body[$];
     int gets;
     int desc_mark;
+    int atoms_pending;
 
     function void build_body();
       body.delete();
@@ -174,9 +195,10 @@ module tb_responder;
           foreach (r.data[k]) body.push_back(r.data[k]);
           while (body.size() % 16 != 0) body.push_back(8'h00);
         end else if (r.opcode != OP_GET) begin
-          for (int k = 0; k < 16; k++) body.push_back(8'($urandom));
+          if (r.data.size() != 16) for (int k = 0; k < 16; k++) r.data.push_back(8'($urandom));
+          foreach (r.data[k]) body.push_back(r.data[k]);
         end
-        if (r.opcode == OP_GET) gets++;
+        if (r.opcode != OP_PUT) gets++;
       end
     endfunction
   endclass
@@ -188,6 +210,8 @@ module tb_responder;
   Frame exp_job[$];
   Record exp_desc[$];
   Frame exp_desc_frame[$];
+  Record exp_atom[$];
+  Frame exp_atom_frame[$];
   byte exp_mem[longint];
   byte mem[longint];
   byte committed[longint];
@@ -311,10 +335,14 @@ module tb_responder;
   function automatic void expect_frame(Frame f);
     foreach (f.recs[i]) begin
       Record r = f.recs[i];
-      if (r.opcode == OP_GET) begin
+      if (r.opcode != OP_PUT) begin
         exp_desc.push_back(r);
         exp_desc_frame.push_back(f);
         descs_pushed++;
+      end
+      if ((r.opcode == OP_FADD || r.opcode == OP_CAS) && !f.dup) begin
+        exp_atom.push_back(r);
+        exp_atom_frame.push_back(f);
       end
       if (r.opcode == OP_PUT && !f.dup) begin
         for (int k = 0; k < r.length; k++) exp_mem[longint'(r.raddr+64'(k))] = r.data[k];
@@ -466,8 +494,63 @@ module tb_responder;
     end
   end
 
+  // ------------------------------------------------------------------
+  // Atomic unit model: takes atomics and finishes them after a random delay
+  // ------------------------------------------------------------------
+  typedef struct {
+    int tag;
+    Frame frame;
+    longint ready_at;
+  } atom_t;
+
+  atom_t atom_pending[$];
+  int atom_tag_count[32];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      atom_pending.delete();
+      foreach (atom_tag_count[t]) atom_tag_count[t] = 0;
+    end else begin
+      if (m_atom_valid && m_atom_ready) begin
+        if (exp_atom.size() == 0) begin
+          check(1'b0, "atomic with no FADD or CAS record of an original frame");
+        end else begin
+          automatic Record r = exp_atom.pop_front();
+          automatic Frame f = exp_atom_frame.pop_front();
+          automatic atom_t a;
+          automatic bit [63:0] opa;
+          automatic bit [63:0] opb;
+          for (int k = 0; k < 8; k++) begin
+            opa[(7-k)*8+:8] = r.data[k];
+            opb[(7-k)*8+:8] = r.data[8+k];
+          end
+          check(m_atom_src == 8'(f.src) && m_atom_cas == (r.opcode == OP_CAS) &&
+                    m_atom_aseq == r.aseq && m_atom_raddr == r.raddr &&
+                    m_atom_operand_a == opa && m_atom_operand_b == opb,
+                "atomic fields");
+          a.tag = int'(m_atom_tag);
+          a.frame = f;
+          a.ready_at = cycle + $urandom_range(1, stress ? 80 : 4);
+          atom_pending.push_back(a);
+          atom_tag_count[a.tag]++;
+          f.atoms_pending++;
+        end
+      end
+      if (atom_pending.size() != 0) begin
+        automatic int pick = $urandom_range(0, atom_pending.size() - 1);
+        if (atom_pending[pick].ready_at <= cycle) begin
+          atom_tag_count[atom_pending[pick].tag]--;
+          atom_pending[pick].frame.atoms_pending--;
+          atom_pending.delete(pick);
+        end
+      end
+      for (int t = 0; t < 32; t++) atom_frame_busy[t] <= (atom_tag_count[t] != 0);
+    end
+  end
+
   // Ready signals
   always @(posedge clk) begin
+    m_atom_ready <= !stress || ($urandom_range(0, 2) != 0);
     m_wr_awready <= !stress || ($urandom_range(0, 3) != 0);
     m_wr_wready  <= !stress || ($urandom_range(0, 4) != 0);
     m_desc_ready <= !stress || ($urandom_range(0, 2) != 0);
@@ -502,6 +585,7 @@ module tb_responder;
                 f.src,
                 f.psn
                 ));
+          check(f.atoms_pending == 0, "frame completes after its atomics");
           // Every PUT byte of an original frame has its B response by now
           if (!f.dup) begin
             automatic int missing = 0;
@@ -580,6 +664,7 @@ module tb_responder;
   task automatic wait_drained();
     int guard = 0;
     while ((exp_cmp.size() != 0 || b_pending.size() != 0 || exp_job.size() != 0 ||
+            atom_pending.size() != 0 ||
             !responder_idle) && guard < 100000) begin
       @(posedge clk);
       guard++;
@@ -595,8 +680,8 @@ module tb_responder;
           "bytes written %0d, expected %0d", mem.size(), exp_mem.size()));
     check(w_beats == w_beats_expected, $sformatf(
           "W beats %0d, expected %0d", w_beats, w_beats_expected));
-    check(exp_desc.size() == 0 && exp_ack.size() == 0 && exp_job.size() == 0,
-          "every descriptor, ACK request and job seen");
+    check(exp_desc.size() == 0 && exp_ack.size() == 0 && exp_job.size() == 0 &&
+              exp_atom.size() == 0, "every descriptor, ACK request, job and atomic seen");
     $display("memory: %0d bytes compared", exp_mem.size());
   endtask
 
@@ -607,6 +692,8 @@ module tb_responder;
     exp_job.delete();
     exp_desc.delete();
     exp_desc_frame.delete();
+    exp_atom.delete();
+    exp_atom_frame.delete();
     exp_mem.delete();
     mem.delete();
     committed.delete();
@@ -639,6 +726,7 @@ module tb_responder;
     m_wr_bvalid = 1'b0;
     m_wr_bid = '0;
     m_wr_bresp = '0;
+    atom_frame_busy = '0;
     foreach (psn_of_src[s]) psn_of_src[s] = $urandom_range(0, (1 << 24) - 1);
     repeat (5) @(posedge clk);
     rst <= 1'b0;
