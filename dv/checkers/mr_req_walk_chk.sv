@@ -8,7 +8,9 @@ module mr_req_walk_chk (
     input logic       frm_push,
     input logic       frm_in_ready,
     input logic       data_push,
-    input logic       data_ready
+    input logic       data_ready,
+    input logic       atom_valid,
+    input logic       dup_reg
 );
 
   // Frames in flight and queues
@@ -21,6 +23,10 @@ module mr_req_walk_chk (
   a_window :
   assert property (@(posedge clk) disable iff (rst) win_pops <= win_count_reg);
 
+  // A duplicate frame is answered from the replay cache and executes nothing
+  a_dup_no_atomic :
+  assert property (@(posedge clk) disable iff (rst) atom_valid |-> !dup_reg);
+
 endmodule
 
 bind mr_req_walk mr_req_walk_chk u_req_walk_chk (
@@ -32,5 +38,7 @@ bind mr_req_walk mr_req_walk_chk u_req_walk_chk (
     .frm_push(frm_push),
     .frm_in_ready(m_frm_ready),
     .data_push(data_push),
-    .data_ready(m_data_ready)
+    .data_ready(m_data_ready),
+    .atom_valid(m_atom_valid),
+    .dup_reg(dup_reg)
 );
