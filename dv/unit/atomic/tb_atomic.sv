@@ -204,8 +204,7 @@ module tb_atomic;
         automatic int pick = $urandom_range(0, r_pending.size() - 1);
         if (r_pending[pick].ready_at <= cycle) begin
           automatic logic [DATA_W-1:0] beat;
-          for (int w = 0; w < WORDS; w++)
-            beat[w*64+:64] = read_word(r_pending[pick].addr + 8 * w);
+          for (int w = 0; w < WORDS; w++) beat[w*64+:64] = read_word(r_pending[pick].addr + 8 * w);
           m_rd_rvalid <= 1'b1;
           m_rd_rdata  <= beat;
           m_rd_rid    <= 8'(r_pending[pick].id);
@@ -219,7 +218,7 @@ module tb_atomic;
       if (m_wr_awvalid && m_wr_awready) begin
         pend_t p;
         check(m_wr_awlen == 8'd0 && m_wr_awaddr[5:0] == 6'd0, "one aligned beat a write");
-        p.id = int'(m_wr_awid);
+        p.id   = int'(m_wr_awid);
         p.addr = longint'(m_wr_awaddr);
         aw_q.push_back(p);
         aw_count++;
@@ -304,7 +303,7 @@ module tb_atomic;
               cache_wait.aseq
               ));
         cache_wait.result = cache_rd_value;
-        cache_wait.seen = 1'b1;
+        cache_wait.seen   = 1'b1;
         by_word[longint'(cache_wait.raddr)].push_back(cache_wait);
         outstanding[cache_wait.src]--;
         cache_checked++;
@@ -330,13 +329,13 @@ module tb_atomic;
   // Driver
   // ------------------------------------------------------------------
   function automatic Atomic make_atomic(int src);
-    Atomic a = new();
-    longint word = words[$urandom_range(0, words.size() - 1)];
-    a.src = src;
+    Atomic  a = new();
+    longint word = words[$urandom_range(0, words.size()-1)];
+    a.src  = src;
     a.aseq = 16'(next_aseq[src]);
     next_aseq[src]++;
     a.raddr = 64'(word);
-    a.cas = ($urandom_range(0, 2) == 0);
+    a.cas   = ($urandom_range(0, 2) == 0);
     if (a.cas) begin
       // Compare with the value now in memory, which often still holds at execution
       a.operand_a = ($urandom_range(0, 3) != 0) ? read_word(word) : {$urandom, $urandom};
@@ -350,8 +349,8 @@ module tb_atomic;
 
   task automatic send_frame(int atoms);
     Frame f = new();
-    int tag;
-    int src = $urandom_range(0, SOURCES - 1);
+    int   tag;
+    int   src = $urandom_range(0, SOURCES - 1);
     // Wait for a free tag and for the source to stay under the atomic gate
     forever begin
       tag = $urandom_range(0, TAGS - 1);
@@ -426,10 +425,10 @@ module tb_atomic;
           left.delete(pick);
         end
       end
-      check(!stuck, $sformatf("word %h: %0d atomics do not follow from value %h", w, left.size(),
-                              value));
-      check(mem[w] == value, $sformatf("word %h holds %h, the serialization ends at %h", w, mem[w],
-                                       value));
+      check(!stuck, $sformatf(
+            "word %h: %0d atomics do not follow from value %h", w, left.size(), value));
+      check(mem[w] == value, $sformatf(
+            "word %h holds %h, the serialization ends at %h", w, mem[w], value));
       initial_value[w] = mem[w];
       words_checked++;
     end
@@ -471,7 +470,7 @@ module tb_atomic;
     repeat (2) @(posedge clk);
 
     // Few words: two in one beat, one in another beat and one of the same hash
-    base = 64'h0000_0040_0000_0000 + 64'($urandom_range(0, 1023)) * 64;
+    base  = 64'h0000_0040_0000_0000 + 64'($urandom_range(0, 1023)) * 64;
     words = '{base, base + 8, base + 64'h1000, base ^ 64'h208};
     $display("phase 1: %0d frames of atomics on %0d words from %0d sources", frames, words.size(),
              SOURCES);
@@ -509,7 +508,7 @@ module tb_atomic;
     // Reset with atomics in flight, then an atomic in the first cycle after it
     $display("phase 4: reset in mid-traffic");
     stress = 1'b1;
-    words = '{base, base + 8};
+    words  = '{base, base + 8};
     fork
       begin
         for (int n = 0; n < 100; n++) send_frame($urandom_range(1, 3));

@@ -246,17 +246,17 @@ module tb_resp_build;
     while (j.gets.size() < want) begin
       Get g = new();
       g.opcode = OP_GET;
-      g.aseq = 16'd0;
+      g.aseq   = 16'd0;
       g.length = pick_length();
       // Atomic records answered from the replay cache, one in eight with a stale entry
       if ($urandom_range(0, 4) == 0) begin
         automatic int index = $urandom_range(0, 31);
         g.opcode = $urandom_range(0, 1) ? OP_FADD : OP_CAS;
         g.length = 8;
-        g.aseq = cache_aseq(peer, index);
+        g.aseq   = cache_aseq(peer, index);
         g.result = cache_value(peer, index);
         if ($urandom_range(0, 7) == 0) begin
-          g.aseq = g.aseq ^ 16'h0400;
+          g.aseq   = g.aseq ^ 16'h0400;
           g.result = 64'd0;
         end
       end
@@ -267,8 +267,8 @@ module tb_resp_build;
       budget -= ((g.length + 15) / 16) * 16;
       g.raddr = pick_address(g.length);
       if (g.opcode != OP_GET) g.raddr[2:0] = 3'd0;
-      g.rkey  = 16'($urandom);
-      g.slot  = 16'($urandom_range(0, (1 << SLOT_W) - 1));
+      g.rkey = 16'($urandom);
+      g.slot = 16'($urandom_range(0, (1 << SLOT_W) - 1));
       j.gets.push_back(g);
     end
     return j;
@@ -592,7 +592,7 @@ module tb_resp_build;
       automatic int peer = (n % 8) * 4 + 1;
       automatic Job j = make_job(peer, 1);
       j.gets[0].opcode = OP_GET;
-      j.gets[0].aseq = 16'd0;
+      j.gets[0].aseq   = 16'd0;
       j.gets[0].length = $urandom_range(1, 256);
       outstanding[peer] += 1;
       send_job(j, 1'b1);
@@ -660,7 +660,7 @@ module tb_resp_build;
     begin
       automatic Job j = make_job(peers[0], 1);
       j.gets[0].opcode = OP_GET;
-      j.gets[0].aseq = 16'd0;
+      j.gets[0].aseq   = 16'd0;
       j.gets[0].length = 40;
       s_job_valid <= 1'b0;
       outstanding[j.peer] += 1;

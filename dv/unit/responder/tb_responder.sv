@@ -524,10 +524,11 @@ module tb_responder;
             opa[(7-k)*8+:8] = r.data[k];
             opb[(7-k)*8+:8] = r.data[8+k];
           end
-          check(m_atom_src == 8'(f.src) && m_atom_cas == (r.opcode == OP_CAS) &&
+          check(
+              m_atom_src == 8'(f.src) && m_atom_cas == (r.opcode == OP_CAS) &&
                     m_atom_aseq == r.aseq && m_atom_raddr == r.raddr &&
                     m_atom_operand_a == opa && m_atom_operand_b == opb,
-                "atomic fields");
+              "atomic fields");
           a.tag = int'(m_atom_tag);
           a.frame = f;
           a.ready_at = cycle + $urandom_range(1, stress ? 80 : 4);
@@ -680,8 +681,9 @@ module tb_responder;
           "bytes written %0d, expected %0d", mem.size(), exp_mem.size()));
     check(w_beats == w_beats_expected, $sformatf(
           "W beats %0d, expected %0d", w_beats, w_beats_expected));
-    check(exp_desc.size() == 0 && exp_ack.size() == 0 && exp_job.size() == 0 &&
-              exp_atom.size() == 0, "every descriptor, ACK request, job and atomic seen");
+    check(
+        exp_desc.size() == 0 && exp_ack.size() == 0 && exp_job.size() == 0 && exp_atom.size() == 0,
+        "every descriptor, ACK request, job and atomic seen");
     $display("memory: %0d bytes compared", exp_mem.size());
   endtask
 
