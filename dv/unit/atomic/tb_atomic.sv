@@ -112,6 +112,7 @@ module tb_atomic;
   // ------------------------------------------------------------------
   class Atomic;
     int src;
+    int aseq_full;
     bit [15:0] aseq;
     bit cas;
     bit [63:0] raddr;
@@ -287,6 +288,8 @@ module tb_atomic;
   Atomic cache_q[$];
   Atomic cache_wait;
   Atomic cache_sent;
+  Atomic history[SOURCES][32];
+  int dup_answers = 0;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -295,7 +298,18 @@ module tb_atomic;
       cache_sent = null;
       cache_q.delete();
     end else begin
-      if (cache_wait != null) begin
+      if (cache_wait != null && cache_wait.seen) begin
+        // A duplicate is answered with the stored sequence and the same result
+        check(cache_rd_aseq == cache_wait.aseq && cache_rd_value == cache_wait.result, $sformatf(
+              "duplicate of source %0d sequence %h answered with %h/%h, want %h",
+              cache_wait.src,
+              cache_wait.aseq,
+              cache_rd_aseq,
+              cache_rd_value,
+              cache_wait.result
+              ));
+        dup_answers++;
+      end else if (cache_wait != null) begin
         check(cache_rd_aseq == cache_wait.aseq, $sformatf(
               "cache entry of source %0d holds sequence %h, want %h",
               cache_wait.src,
@@ -307,6 +321,7 @@ module tb_atomic;
         by_word[longint'(cache_wait.raddr)].push_back(cache_wait);
         outstanding[cache_wait.src]--;
         cache_checked++;
+        history[cache_wait.src][cache_wait.aseq[4:0]] = cache_wait;
       end
       cache_wait = cache_sent;
       cache_sent = null;
@@ -321,6 +336,16 @@ module tb_atomic;
         cache_rd_en <= 1'b1;
         cache_rd_peer <= 5'(cache_sent.src);
         cache_rd_index <= cache_sent.aseq[4:0];
+      end else if ($urandom_range(0, 2) == 0) begin
+        // Read again an entry that no later atomic of its source can have replaced
+        automatic int s = $urandom_range(0, SOURCES - 1);
+        automatic Atomic h = history[s][$urandom_range(0, 31)];
+        if (h != null && next_aseq[s] - h.aseq_full <= GATE) begin
+          cache_sent = h;
+          cache_rd_en <= 1'b1;
+          cache_rd_peer <= 5'(h.src);
+          cache_rd_index <= h.aseq[4:0];
+        end
       end
     end
   end
@@ -331,7 +356,8 @@ module tb_atomic;
   function automatic Atomic make_atomic(int src);
     Atomic  a = new();
     longint word = words[$urandom_range(0, words.size()-1)];
-    a.src  = src;
+    a.src = src;
+    a.aseq_full = next_aseq[src];
     a.aseq = 16'(next_aseq[src]);
     next_aseq[src]++;
     a.raddr = 64'(word);
@@ -525,6 +551,7 @@ module tb_atomic;
       open_frames[t] = null;
     end
     foreach (outstanding[s]) outstanding[s] = 0;
+    foreach (history[s, x]) history[s][x] = null;
     done_q.delete();
     by_word.delete();
     mem.delete();
@@ -540,6 +567,8 @@ module tb_atomic;
     wait_drained();
     check_serialization();
 
+    $display("%0d duplicates answered from the replay cache", dup_answers);
+    check(dup_answers > 0, "duplicates answered from the replay cache");
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d of %0d checks failed", errors, checks);
     $finish;
