@@ -1,0 +1,209 @@
+// Atomic lock table proof harness
+module mr_atomic_fv (
+    input wire         clk,
+    input wire         rst,
+    input wire         s_atom_valid,
+    input wire [  1:0] s_atom_tag,
+    input wire [  7:0] s_atom_src,
+    input wire         s_atom_cas,
+    input wire [ 15:0] s_atom_aseq,
+    input wire [ 63:0] s_atom_raddr,
+    input wire [ 63:0] s_atom_operand_a,
+    input wire [ 63:0] s_atom_operand_b,
+    input wire         m_rd_arready,
+    input wire         m_rd_rvalid,
+    input wire [127:0] m_rd_rdata,
+    input wire [  7:0] m_rd_rid,
+    input wire [  1:0] m_rd_rresp,
+    input wire         m_wr_awready,
+    input wire         m_wr_wready,
+    input wire         m_wr_bvalid,
+    input wire [  7:0] m_wr_bid,
+    input wire [  1:0] m_wr_bresp,
+    input wire         cache_rd_en,
+    input wire [  4:0] cache_rd_index
+);
+
+  localparam integer DATA_W = 128;
+  localparam integer CTX_W = 2;
+  localparam integer CTXS = 1 << CTX_W;
+  localparam integer HASH_W = 2;
+  localparam integer LOCKS = 1 << HASH_W;
+  localparam integer TAG_W = 2;
+
+  // Reduced-size unit: four contexts, four locks, two words a beat
+  wire                s_atom_ready;
+  wire [         3:0] frame_busy;
+  wire                m_rd_arvalid;
+  wire [        63:0] m_rd_araddr;
+  wire [         7:0] m_rd_arlen;
+  wire [         7:0] m_rd_arid;
+  wire                m_rd_rready;
+  wire                m_wr_awvalid;
+  wire [        63:0] m_wr_awaddr;
+  wire [         7:0] m_wr_awlen;
+  wire [         7:0] m_wr_awid;
+  wire                m_wr_wvalid;
+  wire [  DATA_W-1:0] m_wr_wdata;
+  wire [DATA_W/8-1:0] m_wr_wstrb;
+  wire                m_wr_wlast;
+  wire                m_wr_bready;
+  wire [        15:0] cache_rd_aseq;
+  wire [        63:0] cache_rd_value;
+  wire                atomic_idle;
+  wire                cnt_mem_error;
+
+  mr_atomic #(
+      .DATA_W(DATA_W),
+      .PEER_W(1),
+      .TAG_W (TAG_W),
+      .CTX_W (CTX_W),
+      .HASH_W(HASH_W)
+  ) dut (
+      .clk(clk),
+      .rst(rst),
+      .s_atom_valid(s_atom_valid),
+      .s_atom_ready(s_atom_ready),
+      .s_atom_tag(s_atom_tag),
+      .s_atom_src(s_atom_src),
+      .s_atom_cas(s_atom_cas),
+      .s_atom_aseq(s_atom_aseq),
+      .s_atom_raddr(s_atom_raddr),
+      .s_atom_operand_a(s_atom_operand_a),
+      .s_atom_operand_b(s_atom_operand_b),
+      .frame_busy(frame_busy),
+      .m_rd_arvalid(m_rd_arvalid),
+      .m_rd_arready(m_rd_arready),
+      .m_rd_araddr(m_rd_araddr),
+      .m_rd_arlen(m_rd_arlen),
+      .m_rd_arid(m_rd_arid),
+      .m_rd_rvalid(m_rd_rvalid),
+      .m_rd_rready(m_rd_rready),
+      .m_rd_rdata(m_rd_rdata),
+      .m_rd_rid(m_rd_rid),
+      .m_rd_rlast(1'b1),
+      .m_rd_rresp(m_rd_rresp),
+      .m_wr_awvalid(m_wr_awvalid),
+      .m_wr_awready(m_wr_awready),
+      .m_wr_awaddr(m_wr_awaddr),
+      .m_wr_awlen(m_wr_awlen),
+      .m_wr_awid(m_wr_awid),
+      .m_wr_wvalid(m_wr_wvalid),
+      .m_wr_wready(m_wr_wready),
+      .m_wr_wdata(m_wr_wdata),
+      .m_wr_wstrb(m_wr_wstrb),
+      .m_wr_wlast(m_wr_wlast),
+      .m_wr_bvalid(m_wr_bvalid),
+      .m_wr_bready(m_wr_bready),
+      .m_wr_bid(m_wr_bid),
+      .m_wr_bresp(m_wr_bresp),
+      .cache_rd_en(cache_rd_en),
+      .cache_rd_peer(1'b0),
+      .cache_rd_index(cache_rd_index),
+      .cache_rd_aseq(cache_rd_aseq),
+      .cache_rd_value(cache_rd_value),
+      .atomic_idle(atomic_idle),
+      .cnt_mem_error(cnt_mem_error)
+  );
+
+  // Start from reset
+  reg init = 1'b1;
+  always @(posedge clk) init <= 1'b0;
+  always @(*) if (init) assume (rst);
+
+  // Memory side: R and B only for a request that is waiting for one, W after its AW
+  reg  [ CTXS-1:0] read_open;
+  reg  [ CTXS-1:0] write_open;
+  reg              aw_ahead;
+
+  wire [CTX_W-1:0] r_ctx = m_rd_rid[CTX_W-1:0];
+  wire [CTX_W-1:0] b_ctx = m_wr_bid[CTX_W-1:0];
+  wire [CTX_W-1:0] ar_ctx = m_rd_arid[CTX_W-1:0];
+  wire [CTX_W-1:0] aw_ctx = m_wr_awid[CTX_W-1:0];
+  wire             ar_take = m_rd_arvalid && m_rd_arready;
+  wire             aw_take = m_wr_awvalid && m_wr_awready;
+  wire             w_take = m_wr_wvalid && m_wr_wready;
+
+  always @(*) begin
+    if (!rst) begin
+      if (m_rd_rvalid) assume (read_open[r_ctx] && m_rd_rid[7:CTX_W] == 0);
+      if (m_wr_bvalid) assume (write_open[b_ctx] && m_wr_bid[7:CTX_W] == 0);
+      if (m_wr_wready) assume (aw_ahead);
+    end
+  end
+
+  integer c;
+  always @(posedge clk) begin
+    if (rst) begin
+      read_open  <= {CTXS{1'b0}};
+      write_open <= {CTXS{1'b0}};
+      aw_ahead   <= 1'b0;
+    end else begin
+      for (c = 0; c < CTXS; c = c + 1) begin
+        if (ar_take && ar_ctx == c) read_open[c] <= 1'b1;
+        else if (m_rd_rvalid && r_ctx == c) read_open[c] <= 1'b0;
+        if (w_take && aw_ctx == c) write_open[c] <= 1'b1;
+        else if (m_wr_bvalid && b_ctx == c) write_open[c] <= 1'b0;
+      end
+      if (aw_take) aw_ahead <= 1'b1;
+      else if (w_take) aw_ahead <= 1'b0;
+    end
+  end
+
+  // Contexts holding a lock, and the holders of each hash
+  reg [CTXS-1:0] holds;
+  reg [LOCKS-1:0] held;
+  reg pair_clash;
+  integer i;
+  integer j;
+
+  always @(*) begin
+    held = {LOCKS{1'b0}};
+    pair_clash = 1'b0;
+    for (i = 0; i < CTXS; i = i + 1) begin
+      holds[i] = (dut.ctx_state_reg[i] != 3'd0);
+      if (holds[i]) held[dut.ctx_hash_reg[i]] = 1'b1;
+    end
+    for (i = 0; i < CTXS; i = i + 1) begin
+      for (j = i + 1; j < CTXS; j = j + 1) begin
+        if (holds[i] && holds[j] && dut.ctx_hash_reg[i] == dut.ctx_hash_reg[j]) pair_clash = 1'b1;
+      end
+    end
+  end
+
+  // Context states as the bus and the pipeline see them
+  localparam [2:0] CTX_READ = 3'd1;
+  localparam [2:0] CTX_BRESP = 3'd3;
+  localparam [2:0] CTX_DONE = 3'd4;
+
+  always @(posedge clk) begin
+    if (!init && !rst) begin
+      // No hash is held by two contexts, and the table shows exactly the held hashes
+      assert (!pair_clash);
+      assert (dut.lock_reg == held);
+
+      // A grant goes to a free context and a free hash
+      if (dut.issue) assert (!holds[dut.free_ctx] && !held[dut.head_hash]);
+
+      // Only a reading context has a read or read data in flight
+      for (i = 0; i < CTXS; i = i + 1) begin
+        assert (dut.ctx_state_reg[i] <= CTX_DONE);
+        if (read_open[i]) assert (dut.ctx_state_reg[i] == CTX_READ);
+        if (write_open[i]) assert (dut.ctx_state_reg[i] == CTX_BRESP);
+      end
+      if (dut.ar_valid_reg) begin
+        assert (dut.ctx_state_reg[dut.ar_ctx_reg] == CTX_READ && !read_open[dut.ar_ctx_reg]);
+      end
+      if (dut.c1_valid_reg) assert (dut.ctx_state_reg[dut.c1_ctx_reg] == CTX_READ);
+      if (dut.c2_valid_reg) assert (dut.ctx_state_reg[dut.c2_ctx_reg] == CTX_READ);
+
+      // Only a context waiting for its B has a write in flight
+      if (dut.aw_valid_reg || dut.w_valid_reg || aw_ahead) begin
+        assert (dut.ctx_state_reg[dut.aw_ctx_reg] == CTX_BRESP && !write_open[dut.aw_ctx_reg]);
+      end
+      if (aw_ahead) assert (dut.w_valid_reg && !dut.aw_valid_reg);
+      if (dut.aw_valid_reg) assert (dut.w_valid_reg);
+    end
+  end
+
+endmodule
