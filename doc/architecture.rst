@@ -306,9 +306,12 @@ Atomic unit (``mr_atomic``)
 
 Executes FADD and CAS for the lane through read client 3 and write client 3.
 Atomics wait in a queue in walk order. The head takes a free context and the
-lock of its word's hash, and its read is issued in the same cycle. A head
-whose hash is locked waits, and the atomics behind it wait with it. Eight
-contexts run at once, each holding one lock.
+lock of its word's hash, and its read is loaded into the AR register in the
+same cycle. A head whose hash is locked waits, and the atomics behind it wait
+with it. Eight contexts run at once, each holding one lock. Reads and writes
+start only from empty AR, AW and W registers, which keeps the memory port's
+ready signals off the issue paths, so at most one atomic starts every two
+cycles.
 
 The lock table has 64 entries, held in flops. The hash is RADDR bits 63:3
 folded by XOR into 6 bits (bit i is the XOR of address bits 3 + i + 6k), so

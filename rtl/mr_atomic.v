@@ -195,7 +195,8 @@ module mr_atomic #(
   // ------------------------------------------------------------------
   reg  [LOCKS-1:0] lock_reg;
   reg              ar_valid_reg;
-  wire             ar_free = !ar_valid_reg || m_rd_arready;
+  // Issue only into an empty AR register, to keep the port's ready off the issue path
+  wire             ar_free = !ar_valid_reg;
   wire             head_locked = lock_reg[head_hash];
 
   assign issue = head_valid && !head_locked && free_any && ar_free;
@@ -263,17 +264,17 @@ module mr_atomic #(
   reg  [     CTX_W-1:0] c2_ctx_reg;
   reg  [          63:0] c2_old_reg;
   reg  [          31:0] c2_sum_lo_reg;
+  reg  [          31:0] c2_opa_hi_reg;
+  reg                   c2_cas_reg;
   reg                   c2_carry_reg;
   reg                   c2_eq_lo_reg;
   reg                   mem_error_reg;
 
   wire [          63:0] c1_opa = ctx_opa_reg[c1_ctx_reg];
   wire [          32:0] c1_sum_lo = {1'b0, c1_old_reg[31:0]} + {1'b0, c1_opa[31:0]};
-  wire [          31:0] c2_opa_hi = ctx_opa_reg[c2_ctx_reg][63:32];
-  wire [          31:0] c2_sum_hi = c2_old_reg[63:32] + c2_opa_hi + {31'd0, c2_carry_reg};
-  wire                  c2_eq = c2_eq_lo_reg && (c2_old_reg[63:32] == c2_opa_hi);
-  wire                  c2_cas = ctx_cas_reg[c2_ctx_reg];
-  wire                  c2_write = !c2_cas || c2_eq;
+  wire [          31:0] c2_sum_hi = c2_old_reg[63:32] + c2_opa_hi_reg + {31'd0, c2_carry_reg};
+  wire                  c2_eq = c2_eq_lo_reg && (c2_old_reg[63:32] == c2_opa_hi_reg);
+  wire                  c2_write = !c2_cas_reg || c2_eq;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -298,6 +299,8 @@ module mr_atomic #(
       c2_sum_lo_reg <= c1_sum_lo[31:0];
       c2_carry_reg  <= c1_sum_lo[32];
       c2_eq_lo_reg  <= (c1_old_reg[31:0] == c1_opa[31:0]);
+      c2_opa_hi_reg <= c1_opa[63:32];
+      c2_cas_reg    <= ctx_cas_reg[c1_ctx_reg];
     end
   end
 
@@ -313,8 +316,11 @@ module mr_atomic #(
   reg  [          63:0] w_value_reg;
   reg  [     WORDS-1:0] w_word_hot_reg;
 
-  wire                  aw_free = !aw_valid_reg || m_wr_awready;
-  wire                  w_free = !w_valid_reg || m_wr_wready;
+  // Start a write only into empty AW and W registers, as for reads
+
+  wire                  aw_free = !aw_valid_reg;
+
+  wire                  w_free = !w_valid_reg;
   wire                  write_issue = write_any && aw_free && w_free;
   wire [ MR_ADDR_W-1:0] write_raddr = ctx_raddr_reg[write_ctx];
   wire [WORD_SEL_W-1:0] write_word_sel = write_raddr[BEAT_SHIFT-1:3];
@@ -459,6 +465,6 @@ module mr_atomic #(
 
   // Fields this unit does not use
   wire unused_ok = &{1'b0, queue_count, m_rd_rlast, m_rd_rid[7:CTX_W], m_wr_bid[7:CTX_W],
-      r_shifted[DATA_W-1:64], write_raddr[2:0], s_atom_src[7:PEER_W], c1_opa[63:32], 1'b0};
+      r_shifted[DATA_W-1:64], write_raddr[2:0], s_atom_src[7:PEER_W], 1'b0};
 
 endmodule
