@@ -92,10 +92,10 @@ module mr_tx_arb #(
   localparam [1:0] TYPE_RESP = MR_FT_RESP[1:0];
   localparam [1:0] TYPE_ACK = MR_FT_ACK[1:0];
 
-  // Size one header entry. THROTTLE is not stored but read as the first beat
-  // loads, so the flag is as current as possible.
+  // Size one header entry. THROTTLE and the ACK fields are not stored but
+  // filled in as the first beat loads, so that they are as current as possible.
   localparam integer ENTRY_W = 2 + 8 + 8 + MR_PSN_W + MR_REC_CNT_W + 16 + 16 + 48 + 32 +
-      MR_PSN_W + MR_SACK_W + BEATS_W + BEATS_W + BEAT_LOG2 + 1 + 16;
+      BEATS_W + BEATS_W + BEAT_LOG2 + 1 + 16;
 
   // Count the headers of each class in build or queued
   reg  [      CLASS_ADDR_W:0] ack_count_reg;
@@ -214,9 +214,8 @@ module mr_tx_arb #(
     end
   end
 
-  // Look the peer address up in the cycle of the accept, the ACK state a cycle later
+  // Look the peer address up in the cycle of the accept
   assign peer_addr_index = accept ? sel_peer : s1_peer_reg;
-  assign ack_rd_peer = s1_peer_reg;
 
   // Start the checksum with the length and the source address
   reg [16:0] s1_len_sum_reg;
@@ -281,7 +280,7 @@ module mr_tx_arb #(
   wire [15:0] fold_inc = s2_csum_total_reg[15:0] + {13'd0, s2_csum_total_reg[18:16]} + 16'd1;
   wire [15:0] csum = ~(fold_sum[16] ? fold_inc : fold_sum[15:0]);
 
-  // Pack the header fields with the window state read for them
+  // Pack the header fields
   wire [ENTRY_W-1:0] fld_in = {
     s2_type_reg,
     s2_peer_reg,
@@ -292,8 +291,6 @@ module mr_tx_arb #(
     s2_udp_length_reg,
     s2_mac_reg,
     s2_ip_reg,
-    ack_rd_psn,
-    ack_rd_sack,
     s2_beats_m1_reg,
     s2_body_beats_reg,
     s2_last_bytes_m1_reg,
@@ -414,16 +411,51 @@ module mr_tx_arb #(
   wire [            15:0] h_udp_length;
   wire [            47:0] h_mac;
   wire [            31:0] h_ip;
-  wire [    MR_PSN_W-1:0] h_ack_psn;
-  wire [   MR_SACK_W-1:0] h_sack;
   wire [     BEATS_W-1:0] h_beats_m1;
   wire [     BEATS_W-1:0] h_body_beats;
   wire [   BEAT_LOG2-1:0] h_last_bytes_m1;
   wire                    h_single;
 
   assign {h_type, h_peer, h_epoch, h_psn, h_records, h_ip_length, h_udp_length, h_mac, h_ip,
-          h_ack_psn, h_sack, h_beats_m1, h_body_beats, h_last_bytes_m1, h_single, h_csum} =
-      next_entry;
+          h_beats_m1, h_body_beats, h_last_bytes_m1, h_single, h_csum} = next_entry;
+
+  // Read the receive window for the header in build, or else for the next
+  // frame's peer, so that queued headers pick up newer ACK state
+  reg  [7:0] refresh_peer_reg;
+  reg  [7:0] win_peer_reg;
+  wire [7:0] win_rd_peer = s1_valid_reg ? s1_peer_reg : refresh_peer_reg;
+
+  assign ack_rd_peer = win_rd_peer;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      refresh_peer_reg <= 8'd0;
+      win_peer_reg <= 8'd0;
+    end else begin
+      if (next_valid) refresh_peer_reg <= h_peer;
+      win_peer_reg <= win_rd_peer;
+    end
+  end
+
+  // Keep the last window state read for each peer. Reads come in time order
+  // and the window only moves forward, so the last read is the newest.
+  reg [MR_PSN_W-1:0] win_psn_reg[0:NUM_PEERS-1];
+  reg [MR_SACK_W-1:0] win_sack_reg[0:NUM_PEERS-1];
+  wire [PEER_W-1:0] win_index = win_peer_reg[PEER_W-1:0];
+
+  always @(posedge clk) begin
+    win_psn_reg[win_index]  <= ack_rd_psn;
+    win_sack_reg[win_index] <= ack_rd_sack;
+  end
+
+  // Bind the ACK fields as the first beat loads. A frame takes the newest
+  // state of its peer, at least as new as any frame sent before it, because
+  // a header that waited behind another class would otherwise carry the
+  // state of its build cycle.
+  wire [PEER_W-1:0] h_peer_index = h_peer[PEER_W-1:0];
+  wire win_forward = (win_peer_reg == h_peer);
+  wire [MR_PSN_W-1:0] h_ack_psn = win_forward ? ack_rd_psn : win_psn_reg[h_peer_index];
+  wire [MR_SACK_W-1:0] h_sack = win_forward ? ack_rd_sack : win_sack_reg[h_peer_index];
 
   // Assemble the header in wire order
   reg [8*MR_HDR_BYTES-1:0] hdr;
