@@ -35,6 +35,8 @@ module mr_tx_arb_chk #(
     input logic                cnt_tx_req,
     input logic                cnt_tx_resp,
     input logic                cnt_tx_ack,
+    input logic [         7:0] ack_rd_peer,
+    input logic [        23:0] ack_rd_psn,
 
     input logic                 ack_req_valid,
     input logic [NUM_PEERS-1:0] pending_reg,
@@ -268,6 +270,67 @@ module mr_tx_arb_chk #(
   a_ack_wait :
   assert property (ack_waiting && !ack_start && !stalled |-> ack_left > 0)
   else $error("tx: ACK frame later than the frame in progress plus %0d cycles", ACK_WAIT);
+
+  // ACK PSN order per peer. The window read shows each peer's ACK PSN a
+  // cycle after ack_rd_peer. It only moves back when the peer is opened
+  // again, and that starts a new sequence of sent values.
+  localparam logic [23:0] PSN_HALF = 24'h80_0000;
+  logic [          7:0] rd_peer_q;
+  logic                 rd_valid_q;
+  logic [NUM_PEERS-1:0] win_seen;
+  logic [         23:0] win_psn     [NUM_PEERS];
+  logic [NUM_PEERS-1:0] sent_seen;
+  logic [         23:0] sent_psn    [NUM_PEERS];
+  logic                 tx_first;
+  logic [          7:0] tx_peer;
+  logic [         23:0] tx_ack_psn;
+  logic                 tx_known;
+  logic [         23:0] tx_last_psn;
+
+  assign tx_first = m_axis_tx_tvalid && m_axis_tx_tready && !mac_in_frame;
+  assign tx_peer = m_axis_tx_tdata[45*8+:8];
+  assign tx_ack_psn = {
+    m_axis_tx_tdata[51*8+:8], m_axis_tx_tdata[52*8+:8], m_axis_tx_tdata[53*8+:8]
+  };
+  assign tx_known = (tx_peer < NUM_PEERS) && sent_seen[tx_peer];
+  assign tx_last_psn = (tx_peer < NUM_PEERS) ? sent_psn[tx_peer] : 24'd0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_valid_q <= 1'b0;
+      win_seen   <= '0;
+      sent_seen  <= '0;
+    end else begin
+      rd_valid_q <= 1'b1;
+      rd_peer_q  <= ack_rd_peer;
+      if (rd_valid_q && rd_peer_q < NUM_PEERS) begin
+        if (win_seen[rd_peer_q] && ((ack_rd_psn - win_psn[rd_peer_q]) & PSN_HALF) != 0)
+          sent_seen[rd_peer_q] <= 1'b0;
+        win_seen[rd_peer_q] <= 1'b1;
+        win_psn[rd_peer_q]  <= ack_rd_psn;
+      end
+      if (tx_first && tx_peer < NUM_PEERS) begin
+        sent_seen[tx_peer] <= 1'b1;
+        sent_psn[tx_peer]  <= tx_ack_psn;
+      end
+    end
+  end
+
+  a_ack_psn_order :
+  assert property (tx_first && tx_known |-> ((tx_ack_psn - tx_last_psn) & PSN_HALF) == 0)
+  else
+    $error(
+        "tx: ACK PSN %0d to peer %0d behind %0d sent before",
+        $sampled(
+            tx_ack_psn
+        ),
+        $sampled(
+            tx_peer
+        ),
+        $sampled(
+            tx_last_psn
+        )
+    );
 
 endmodule
 

@@ -204,6 +204,17 @@ module tb_tx_arb #(
   int directed_target = 0;
   int unsigned directed_hits = 0;
   int fixed_bytes = 0;
+  int fixed_peer = -1;
+  bit directed_order = 1;
+
+  // ACK state sent per peer, and the REQ frames that must carry a newer state
+  bit sent_any[NUM_PEERS];
+  int unsigned sent_version[NUM_PEERS];
+  int fresh_peer = -1;
+  int unsigned fresh_version = 0;
+  longint fresh_cycle = -1;
+  int unsigned fresh_frames = 0;
+  int unsigned stale_built = 0;
 
   function automatic int unsigned random_bytes();
     int unsigned r;
@@ -218,6 +229,7 @@ module tb_tx_arb #(
     frame_t f;
     f.kind = kind;
     f.peer = ($urandom_range(0, 1) == 0) ? $urandom_range(0, 3) : $urandom_range(0, NUM_PEERS - 1);
+    if (fixed_peer >= 0) f.peer = fixed_peer;
     f.psn = $urandom_range(0, 24'hFFFFFF);
     f.records = $urandom_range(1, 64);
     f.bytes = random_bytes();
@@ -263,6 +275,7 @@ module tb_tx_arb #(
       covered[p] = 0;
       ack_frames[p] = 0;
       ack_base[p] = 24'($urandom);
+      sent_any[p] = 0;
     end
   endtask
 
@@ -303,7 +316,7 @@ module tb_tx_arb #(
       if (directed_peer >= 0) begin
         p = directed_peer;
         directed_peer = -1;
-        directed_cycle = cycle + 1;
+        if (directed_order) directed_cycle = cycle + 1;
       end else if (rotate_acks) p = cycle % NUM_PEERS;
       else
         p = ($urandom_range(0, 1) == 0) ? $urandom_range(0, 3) : $urandom_range(0, NUM_PEERS - 1);
@@ -503,8 +516,27 @@ module tb_tx_arb #(
     check(throttle_history.exists(first_offer_cycle - 1
           ) && throttle_history[first_offer_cycle-1] == rx_bytes[43][0], "THROTTLE flag");
 
-    // Every frame carries the ACK fields of its peer
+    // Every frame carries the ACK fields of its peer, never older than those
+    // of an earlier frame to that peer
     if (version > covered[peer]) covered[peer] = version;
+    if (version <= ack_version[peer]) begin
+      check(!sent_any[peer] || version >= sent_version[peer], $sformatf(
+            "ACK version %0d to peer %0d after version %0d", version, peer, sent_version[peer]));
+      sent_any[peer] = 1;
+      sent_version[peer] = version;
+    end
+
+    // REQ frames started after the directed ACK request carry the newer state
+    if (kind == TYPE_REQ && peer == fresh_peer && first_offer_cycle > fresh_cycle) begin
+      check(version >= fresh_version, $sformatf(
+            "REQ frame to peer %0d carries ACK version %0d, window at %0d since cycle %0d",
+            peer,
+            version,
+            fresh_version,
+            fresh_cycle
+            ));
+      fresh_frames++;
+    end
 
     // A data frame starts only once every earlier ACK request is covered and
     // no RESP is waiting ahead of a REQ
@@ -630,6 +662,49 @@ module tb_tx_arb #(
         directed_resp = 1;
       end
       do @(posedge clk); while (directed_peer >= 0 || directed_resp || directed_cycle >= 0);
+    end
+  endtask
+
+  // Build REQ headers to one peer behind a stopped sink, then advance its
+  // window with an ACK request and restart the sink. The ACK frame leaves
+  // first, and every queued REQ frame behind it must carry the newer state.
+  task automatic stale_header_case(input int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      int unsigned peer;
+      int unsigned built_version;
+      int n;
+      peer = $urandom_range(0, NUM_PEERS - 1);
+      p_ready = 0;
+      fixed_peer = peer;
+      fixed_bytes = 256;
+      p_req = 100;
+      traffic_on = 1;
+      n = 0;
+      while (req_accepted.size() < 5 && n < 200) begin
+        @(posedge clk);
+        n++;
+      end
+      traffic_on = 0;
+      repeat (4) @(posedge clk);
+      check(req_accepted.size() >= 5, $sformatf(
+            "%0d REQ headers taken behind the stopped sink", req_accepted.size()));
+      built_version = ack_version[peer];
+      stale_built += req_accepted.size();
+      directed_order = 0;
+      directed_peer  = peer;
+      @(posedge clk);
+      wait (update_cycle.size() == 0);
+      @(posedge clk);
+      directed_order = 1;
+      check(ack_version[peer] > built_version, "window advanced past the built headers");
+      fresh_peer = peer;
+      fresh_version = ack_version[peer];
+      fresh_cycle = cycle;
+      p_ready = 100;
+      drain();
+      fresh_peer  = -1;
+      fixed_peer  = -1;
+      fixed_bytes = 0;
     end
   endtask
 
@@ -789,6 +864,21 @@ module tb_tx_arb #(
     check(directed_hits == 60, $sformatf("%0d of 60 directed cases seen", directed_hits));
     $display("tx_arb: directed cases seen %0d, longest ACK wait %0d cycles", directed_hits,
              worst_ack_wait);
+
+    // Queued REQ headers, then a newer window state
+    $display("tx_arb: phase stale headers");
+    p_ack  = 0;
+    p_resp = 0;
+    stale_header_case(8);
+    final_checks("stale headers");
+    check(fresh_frames >= 8 * 4, $sformatf(
+          "%0d REQ frames sent after the window advanced, of %0d headers built before it",
+          fresh_frames,
+          stale_built
+          ));
+    $display(
+        "tx_arb: stale headers: %0d REQ frames built before the window advanced, %0d sent after it",
+        stale_built, fresh_frames);
 
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d of %0d checks failed", errors, checks);
