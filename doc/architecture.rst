@@ -342,8 +342,8 @@ Builds frame headers in a shared two-stage pipeline and chooses the class of
 each frame at the frame boundary. ACK requests set a pending bit per peer.
 The build stage takes one header a cycle, an ACK for a pending peer first,
 then a RESP, then a REQ, each while its class holds fewer than four headers.
-For each header it reads the peer's MAC and IP and the receive window's ACK
-state and computes the IPv4 checksum. Finished headers wait in one
+For each header it reads the peer's MAC and IP and computes the IPv4
+checksum. Finished headers wait in one
 four-entry queue per class, and a class whose queue is empty sends straight
 from the build stage, so a lone frame's first beat leaves three cycles after
 its descriptor is offered.
@@ -359,12 +359,26 @@ of the frame on the wire and at most four cycles, as ``doc/interface.rst``
 states. Headers and bodies of one class leave in order, and the header and
 body stream with no gap.
 
+The ACK PSN and SACK bitmap are not kept with a header. They are written
+into the first beat as it loads, from a register per peer that holds the
+last ACK state read from the receive window (88 bits for each of 32
+peers). The window is read for the header in the second build stage, and
+in every other cycle for the peer of the next frame, so that a queued
+header picks up later state. The value returns a cycle after the read and
+is written to the peer's register, and a frame to the peer read in the
+cycle before takes the returned value directly. Reads come in time order,
+and the window's ACK state only moves forward while the peer is open, so
+every frame carries ACK fields at least as new as those of any earlier
+frame to its peer, even when it leaves after a newer ACK frame. The fields
+follow the IPv4 header and the UDP checksum is zero, so the late write
+changes no checksum.
+
 Picking an ACK clears the peer's pending bit and marks the peer busy until
 that ACK's first beat leaves. A busy peer is not picked again, so requests
 that arrive while its ACK waits gather into one later ACK, which reads the
 window after them. A request in the cycle its peer is picked keeps its bit.
 Data frames carry the ACK fields of their peer but do not clear the bit,
-because they can wait behind higher classes after their header is built. In
+because the state they carry can have been read before the request. In
 the 512-bit build the header is exactly the first beat.
 
 Memory port (``mr_axi_port``)

@@ -479,6 +479,8 @@ cause. A frame holds at most 64 records, so no frame exceeds 5,184 bytes.
 
 Every frame carries the ACK PSN and SACK bitmap of the sender's receive
 window for the destination, and the THROTTLE flag of the sender's RX buffer.
+While the destination stays open, the ACK PSN of a frame is never behind
+that of an earlier frame to it, modulo 2\ :sup:`24`.
 
 Operation
 ---------
