@@ -285,8 +285,11 @@ function automatic void ack_request(int node, int peer, longint unsigned stamp);
   if (peer < NODES && put_only_rx[node][peer].size() > 0)
     a.target = put_only_rx[node][peer].pop_front();
   else ack_unmapped[node]++;
-  a.wire_frame = mon_tx_open[node] ? mon_tx_id[node] : -1;
-  a.beats_before = mon_tx_beats[node];
+  // A first beat presented in this cycle opens the frame in progress
+  if (mon_tx_open[node]) a.wire_frame = mon_tx_id[node];
+  else if (mon_tx_valid[node]) a.wire_frame = mon_tx_id[node] + 1;
+  else a.wire_frame = -1;
+  a.beats_before = mon_tx_open[node] ? mon_tx_beats[node] : 0;
   a.stalls_before = mon_tx_stalls[node];
   a.first_seen = 0;
   a.other_peers = 0;
