@@ -17,8 +17,11 @@ include dv/coverage/coverage.mk
 
 all: check
 
-# The test command
-check: lint test elab formal mutants coverage
+# The test command. Its parts run side by side, each with its own jobs, and
+# every part runs to its end, so one failure does not hide another.
+CHECK_PARTS := lint elab test formal mutants coverage
+check:
+	@$(MAKE) --no-print-directory -k -j$(words $(CHECK_PARTS)) $(CHECK_PARTS)
 
 # Lint: Verilator -Wall and slang on each shipped build
 lint:
