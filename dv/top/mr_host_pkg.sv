@@ -333,7 +333,26 @@ package mr_host_pkg;
       w.status_seen = entry[95:88];
       w.done = 1;
       w.t_cqe = net.cycle;
-      check(entry[63:0] == 0, $sformatf("node %0d CQE %0d result is 0", node, index));
+      if (w.atomic() && w.status_seen == ST_OK) begin
+        w.result_seen = entry[63:0];
+        if (w.result_known)
+          check(entry[63:0] == w.result_expected, $sformatf(
+                "node %0d CQE %0d result %h, expected %h for %s",
+                node,
+                index,
+                entry[63:0],
+                w.result_expected,
+                w.describe()
+                ));
+        if (w.result_wire_seen)
+          check(entry[63:0] == w.result_wire, $sformatf(
+                "node %0d CQE %0d result %h, the RESP carried %h",
+                node,
+                index,
+                entry[63:0],
+                w.result_wire
+                ));
+      end else check(entry[63:0] == 0, $sformatf("node %0d CQE %0d result is 0", node, index));
       check(entry[79:64] == w.slot, $sformatf(
             "node %0d CQE %0d slot %0d, expected %0d", node, index, entry[79:64], w.slot));
       check(entry[83:80] == (w.opcode & 4'hF), $sformatf(

@@ -6,6 +6,7 @@ package mr_tb_pkg;
   localparam int NUM_PEERS = 32;
   localparam int RING_LOG2 = 10;
   localparam int RESP_CREDIT = 32;
+  localparam int ATOMIC_LIMIT = 32;
   localparam int MAX_FRAME = 5184;
   localparam int BEAT_BYTES = 64;
 
@@ -317,6 +318,15 @@ package mr_tb_pkg;
     longint unsigned raddr;
     longint unsigned laddr;
     byte unsigned data[];
+    longint unsigned operand_a;
+    longint unsigned operand_b;
+
+    // Atomic results: expected when known, carried by the RESP and written in the CQE
+    bit result_known;
+    longint unsigned result_expected;
+    bit result_wire_seen;
+    longint unsigned result_wire;
+    longint unsigned result_seen;
 
     int slot;
     int occupied;
@@ -337,6 +347,18 @@ package mr_tb_pkg;
     endfunction
 
     function string describe();
+      if (atomic())
+        return $sformatf(
+            "node %0d slot %0d op %0d fence %0d dest %0d raddr %h operands %h %h",
+            node,
+            slot,
+            opcode,
+            fence,
+            dest,
+            raddr,
+            operand_a,
+            operand_b
+        );
       return $sformatf(
           "node %0d slot %0d op %0d fence %0d inline %0d blocks %0d dest %0d len %0d raddr %h laddr %h",
           node,
@@ -352,8 +374,12 @@ package mr_tb_pkg;
       );
     endfunction
 
+    function bit atomic();
+      return opcode == OP_FADD || opcode == OP_CAS;
+    endfunction
+
     function bit sends();
-      return predicted == ST_OK && (opcode == OP_PUT || opcode == OP_GET);
+      return predicted == ST_OK && (opcode == OP_PUT || opcode == OP_GET || atomic());
     endfunction
 
     // Encode the header block and any data blocks the WQE occupies
@@ -372,6 +398,11 @@ package mr_tb_pkg;
       for (int i = 0; i < 8; i++) image[16+i] = laddr[i*8+:8];
       image[24] = lkey[7:0];
       image[25] = lkey[15:8];
+      if (atomic())
+        for (int i = 0; i < 8; i++) begin
+          image[16+i] = operand_a[i*8+:8];
+          image[24+i] = operand_b[i*8+:8];
+        end
       for (int i = 0; i < data.size() && 32 + i < image.size(); i++) image[32+i] = data[i];
     endfunction
   endclass
@@ -628,6 +659,7 @@ package mr_tb_pkg;
     int psn;
     bit has_get;
     int get_records;
+    int atomic_records;
     int epoch;
     wqe records[$];
     bit answered;
@@ -668,6 +700,8 @@ package mr_tb_pkg;
     wqe expected_records[MAX_NODES][NUM_PEERS][$];
     sent_frame outstanding[MAX_NODES][NUM_PEERS][$];
     int unretired_gets[MAX_NODES][NUM_PEERS];
+    int atomics_unretired[MAX_NODES];
+    int atomic_sent[MAX_NODES];
     int last_ack_sent[MAX_NODES][NUM_PEERS];
     bit lenient[MAX_NODES][NUM_PEERS];
     int pending[MAX_NODES][int];
@@ -765,9 +799,16 @@ package mr_tb_pkg;
         foreach (outstanding[node][dest][i].records[k])
         resolve_wqe(node, outstanding[node][dest][i].records[k]);
       foreach (expected_records[node][dest][i]) resolve_wqe(node, expected_records[node][dest][i]);
+      forget_atomics(node, dest);
       outstanding[node][dest].delete();
       expected_records[node][dest].delete();
       unretired_gets[node][dest] = 0;
+    endfunction
+
+    function void forget_atomics(int node, int dest);
+      foreach (outstanding[node][dest][i])
+      if (!outstanding[node][dest][i].answered)
+        atomics_unretired[node] -= outstanding[node][dest][i].atomic_records;
     endfunction
 
     function void peer_up(int node, int dest, int epoch);
@@ -775,6 +816,7 @@ package mr_tb_pkg;
       peer_epoch[node][dest] = epoch;
       next_psn[node][dest] = 0;
       last_ack_sent[node][dest] = 0;
+      forget_atomics(node, dest);
       outstanding[node][dest].delete();
       unretired_gets[node][dest] = 0;
     endfunction
@@ -783,6 +825,7 @@ package mr_tb_pkg;
       for (int d = 0; d < NUM_PEERS; d++) begin
         peer_state[node][d] = PEER_DISABLED;
         lenient[node][d] = 1;
+        forget_atomics(node, d);
         outstanding[node][d].delete();
         expected_records[node][d].delete();
         unretired_gets[node][d] = 0;
@@ -933,21 +976,31 @@ package mr_tb_pkg;
       padded_get = 0;
       ok = 1;
       for (int r = 0; r < records && ok; r++) begin
-        int op, rlen, bytes;
+        int op, rlen, bytes, pad_from;
+        bit is_atomic;
         if (offset + 16 > length) begin
           ok = 0;
           break;
         end
         op = f.b[offset] >> 4;
         rlen = (f.field(offset, 2) & 12'hFFF) + 1;
+        is_atomic = (op == OP_FADD || op == OP_CAS) && rlen == 8;
         bytes = 0;
+        pad_from = rlen;
         if (ftype == FT_REQ && op == OP_PUT) begin
           bytes = round16(rlen);
           padded_put += bytes;
         end else if (ftype == FT_REQ && op == OP_GET) padded_get += round16(rlen);
-        else if (ftype == FT_RESP && op == OP_GET) bytes = round16(rlen);
+        else if (ftype == FT_REQ && is_atomic) begin
+          // Both operands are data, so no padding is checked
+          bytes = 16;
+          pad_from = 16;
+          padded_put += 16;
+          padded_get += 16;
+        end else if (ftype == FT_RESP && op == OP_GET) bytes = round16(rlen);
+        else if (ftype == FT_RESP && is_atomic) bytes = 16;
         else ok = 0;
-        for (int i = rlen; i < bytes && offset + 16 + i < length; i++)
+        for (int i = pad_from; i < bytes && offset + 16 + i < length; i++)
         if (f.b[offset+16+i] != 0) ok = 0;
         offset += 16 + bytes;
       end
@@ -995,11 +1048,16 @@ package mr_tb_pkg;
         int slot = f.field(offset + 4, 2);
         int seq = f.field(offset + 6, 2);
         longint unsigned raddr = f.field64(offset + 8);
+        bit is_atomic = (op == OP_FADD || op == OP_CAS);
+        longint unsigned operand_a = is_atomic ? f.field64(offset + 16) : 0;
+        longint unsigned operand_b = is_atomic ? f.field64(offset + 24) : 0;
         wqe w = null;
         while (expected_records[node][dst].size() > 0) begin
           wqe c = expected_records[node][dst].pop_front();
           if (c.opcode == op && c.length == rlen && c.raddr == raddr && c.rkey == rkey &&
-              slot == (op == OP_GET ? c.slot : 0) && seq == 0) begin
+              slot == (op == OP_GET || is_atomic ? c.slot : 0) && (is_atomic || seq == 0) &&
+              (!is_atomic || (operand_a == c.operand_a &&
+                              operand_b == (op == OP_CAS ? c.operand_b : 0)))) begin
             w = c;
             break;
           end
@@ -1025,11 +1083,19 @@ package mr_tb_pkg;
           if (epoch < 0) epoch = w.epoch;
           check(w.epoch == epoch, $sformatf("%s: records of one fence epoch", tag));
         end
-        if (op == OP_GET) begin
+        if (op == OP_GET || is_atomic) begin
           s.has_get = 1;
           s.get_records++;
         end
-        offset += 16 + (op == OP_PUT ? round16(rlen) : 0);
+        if (is_atomic) begin
+          s.atomic_records++;
+          atomic_sent[node]++;
+          atomics_unretired[node]++;
+          check(atomics_unretired[node] <= ATOMIC_LIMIT, $sformatf(
+                "%s: %0d atomics outstanding, limit %0d", tag, atomics_unretired[node], ATOMIC_LIMIT
+                ));
+        end
+        offset += 16 + (op == OP_PUT ? round16(rlen) : (is_atomic ? 16 : 0));
         tx_records[node]++;
         if (op == OP_PUT) payload_bytes[node] += rlen;
       end
@@ -1086,13 +1152,17 @@ package mr_tb_pkg;
         int k = 0;
         foreach (s.records[i]) begin
           wqe w = s.records[i];
-          if (w.opcode != OP_GET) continue;
+          if (w.opcode != OP_GET && !w.atomic()) continue;
           if (k < f.b[62]) begin
-            check(f.b[offset] >> 4 == OP_GET && (f.field(offset, 2
+            check(f.b[offset] >> 4 == w.opcode && (f.field(offset, 2
                   ) & 12'hFFF) + 1 == w.length && f.field64(offset + 8) == w.raddr && f.field(
                   offset + 4, 2) == w.slot, $sformatf(
                   "%s: record %0d carries the request header", tag, k));
-            offset += 16 + round16(w.length);
+            if (w.atomic()) begin
+              w.result_wire = f.field64(offset + 16);
+              w.result_wire_seen = 1;
+            end
+            offset += 16 + (w.atomic() ? 16 : round16(w.length));
           end
           k++;
         end
@@ -1104,6 +1174,7 @@ package mr_tb_pkg;
       if (s.answered) return;
       s.answered = 1;
       unretired_gets[node][dst] -= s.get_records;
+      atomics_unretired[node] -= s.atomic_records;
       foreach (s.records[k]) resolve_wqe(node, s.records[k]);
       while (outstanding[node][dst].size() > 0 && outstanding[node][dst][0].answered)
       void'(outstanding[node][dst].pop_front());

@@ -1046,6 +1046,8 @@ endtask
 
 `include "tb_fault_tests.svh"
 
+`include "tb_atomic_tests.svh"
+
 task automatic run_test(string name);
   case (name)
     "put_get": test_put_get();
@@ -1085,6 +1087,11 @@ task automatic run_test(string name);
     "fault_delay": test_fault_delay();
     "fault_mix": test_fault_mix();
     "fault_drop": test_fault_drop();
+    "atomic_basic": test_atomic_basic();
+    "atomic_contend": test_atomic_contend();
+    "atomic_window": test_atomic_window();
+    "atomic_dup": test_atomic_dup();
+    "atomic_mix": test_atomic_mix();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -1,0 +1,665 @@
+// Fetch-and-add and compare-and-swap tests, included in tb_top
+
+localparam longint unsigned ATOMIC_BASE = 64'h0000_0044_0000_0000;
+localparam int SERIAL_BUDGET = 200000;
+
+// One word that atomics act on, and its value at the start of the episode
+class atomic_word;
+  int node;
+  longint unsigned addr;
+  longint unsigned start_value;
+  bit checked;
+endclass
+
+// One completed atomic, as the serialization search sees it
+class atomic_op;
+  wqe w;
+  int node;
+  int epoch;
+  longint unsigned result;
+endclass
+
+atomic_word atomic_words[$];
+int episode_start[NODES];
+int cas_succeeded;
+int cas_failed;
+longint unsigned cas_tokens[16][$];
+int token_count;
+
+// Landing bytes whose value a test knows better than the byte model
+int known_node[$];
+longint unsigned known_addr[$];
+byte unsigned known_value[$];
+
+//----------------------------------------------------------------------------
+// Requests and words
+//----------------------------------------------------------------------------
+function automatic wqe make_fadd(int node, int dest, longint unsigned raddr,
+                                 longint unsigned addend, bit fence = 0);
+  wqe w = new(node);
+  w.opcode = OP_FADD;
+  w.dest = dest;
+  w.length = 8;
+  w.raddr = raddr;
+  w.operand_a = addend;
+  w.fence = fence;
+  return w;
+endfunction
+
+function automatic wqe make_cas(int node, int dest, longint unsigned raddr,
+                                longint unsigned compare, longint unsigned swap, bit fence = 0);
+  wqe w = new(node);
+  w.opcode = OP_CAS;
+  w.dest = dest;
+  w.length = 8;
+  w.raddr = raddr;
+  w.operand_a = compare;
+  w.operand_b = swap;
+  w.fence = fence;
+  return w;
+endfunction
+
+function automatic wqe expect_result(wqe w, longint unsigned value);
+  w.result_known = 1;
+  w.result_expected = value;
+  return w;
+endfunction
+
+function automatic longint unsigned read_word(int node, longint unsigned addr);
+  longint unsigned value = 0;
+  for (int i = 7; i >= 0; i--) value = (value << 8) | memories[node].read_byte(addr + i);
+  return value;
+endfunction
+
+// Store a word little-endian in memory and in the model image
+function automatic void write_word(int node, longint unsigned addr, longint unsigned value);
+  for (int i = 0; i < 8; i++) model.backdoor(node, addr + i, value[i*8+:8]);
+endfunction
+
+// Register a word with a known value; a word seen before keeps its record
+function automatic atomic_word add_word(int node, longint unsigned addr, longint unsigned value,
+                                        bit store = 1);
+  atomic_word word = null;
+  foreach (atomic_words[i])
+  if (atomic_words[i].node == node && atomic_words[i].addr == addr) word = atomic_words[i];
+  if (word == null) begin
+    word = new();
+    word.node = node;
+    word.addr = addr;
+    atomic_words.push_back(word);
+  end
+  word.start_value = value;
+  if (store) write_word(node, addr, value);
+  return word;
+endfunction
+
+function automatic longint unsigned atomic_addr(int index);
+  return ATOMIC_BASE + 8 * longint'(index);
+endfunction
+
+//----------------------------------------------------------------------------
+// Serialization search
+//----------------------------------------------------------------------------
+function automatic longint unsigned apply_op(atomic_op op, longint unsigned value);
+  return apply_op_value(op.w, value);
+endfunction
+
+// A fence orders the atomics of one requester: an op may run only after the earlier epochs
+function automatic bit op_ready(atomic_op ops[$], bit used[], int index);
+  foreach (ops[j])
+  if (!used[j] && ops[j].node == ops[index].node && ops[j].epoch < ops[index].epoch) return 0;
+  return 1;
+endfunction
+
+// Search for one order in which every op reads the value its CQE returned. Ops that leave
+// the word unchanged are taken as soon as they fit, and only ops that change it are branched
+// on, with an explicit stack because the simulators differ on recursion.
+function automatic int find_serialization(atomic_op ops[$], longint unsigned start_value,
+                                          output longint unsigned final_value);
+  bit used[];
+  int taken[$];
+  int level_mark[$];
+  int level_choice[$];
+  longint unsigned level_value[$];
+  longint unsigned value;
+  int used_count;
+  int steps;
+  bit enter;
+
+  used = new[ops.size()];
+  foreach (used[i]) used[i] = 0;
+  used_count = 0;
+  value = start_value;
+  steps = 0;
+  enter = 1;
+  final_value = start_value;
+  if (ops.size() == 0) return 1;
+
+  while (
+  steps++
+  < SERIAL_BUDGET) begin
+    int level;
+    int pick;
+    if (enter) begin
+      bit grew;
+
+      // Open a level and take the ops that keep the value
+      level_mark.push_back(taken.size());
+      level_choice.push_back(-1);
+      level_value.push_back(value);
+      do begin
+        grew = 0;
+        foreach (ops[i])
+        if (!used[i] && ops[i].result == value && apply_op(
+                ops[i], value
+            ) == value && op_ready(
+                ops, used, i
+            )) begin
+          used[i] = 1;
+          used_count++;
+          taken.push_back(i);
+          grew = 1;
+        end
+      end while (grew);
+      if (used_count == ops.size()) begin
+        final_value = value;
+        return 1;
+      end
+    end
+
+    // Try the next op that changes the value at this level
+    level = level_choice.size() - 1;
+    value = level_value[level];
+    pick  = -1;
+    for (int i = level_choice[level] + 1; i < ops.size(); i++)
+    if (!used[i] && ops[i].result == value && apply_op(
+            ops[i], value
+        ) != value && op_ready(
+            ops, used, i
+        )) begin
+      pick = i;
+      break;
+    end
+    if (pick >= 0) begin
+      level_choice[level] = pick;
+      used[pick] = 1;
+      used_count++;
+      value = apply_op(ops[pick], value);
+      enter = 1;
+      continue;
+    end
+
+    // Undo this level and the choice that led to it
+    while (taken.size() > level_mark[level]) begin
+      used[taken.pop_back()] = 0;
+      used_count--;
+    end
+    void'(level_mark.pop_back());
+    void'(level_choice.pop_back());
+    void'(level_value.pop_back());
+    if (level == 0) return 0;
+    used[level_choice[level-1]] = 0;
+    used_count--;
+    enter = 0;
+  end
+  return -1;
+endfunction
+
+// Every completed atomic on every word forms one serialization that ends in memory
+function automatic void check_atomics(string label);
+  foreach (atomic_words[k]) begin
+    atomic_word word = atomic_words[k];
+    atomic_op ops[$];
+    longint unsigned final_value;
+    longint unsigned seen;
+    int found;
+    for (int n = 0; n < NODES; n++)
+    for (int i = episode_start[n]; i < hosts[n].posted.size(); i++) begin
+      wqe w = hosts[n].posted[i];
+      if (!w.atomic() || w.dest != word.node || w.raddr != word.addr) continue;
+      if (!w.done || w.status_seen != ST_OK) continue;
+      begin
+        atomic_op op = new();
+        op.w = w;
+        op.node = n;
+        op.epoch = w.epoch;
+        op.result = w.result_seen;
+        ops.push_back(op);
+      end
+      if (w.opcode == OP_CAS) begin
+        if (w.result_seen == w.operand_a) cas_succeeded++;
+        else cas_failed++;
+      end
+    end
+    if (ops.size() == 0) continue;
+    found = find_serialization(ops, word.start_value, final_value);
+    seen  = read_word(word.node, word.addr);
+    check(found == 1, $sformatf(
+          "%s: the %0d atomics on node %0d word %h from %h form one serialization (search %s)",
+          label,
+          ops.size(),
+          word.node,
+          word.addr,
+          word.start_value,
+          found == 0 ? "failed" : (found < 0 ? "undecided" : "found")
+          ));
+    if (found != 1)
+      foreach (ops[i])
+      if (i < REPORT_LIMIT) $display("  returned %h to %s", ops[i].result, ops[i].w.describe());
+    if (found == 1)
+      check(seen == final_value, $sformatf(
+            "%s: node %0d word %h holds %h after %0d atomics, expected %h",
+            label,
+            word.node,
+            word.addr,
+            seen,
+            ops.size(),
+            final_value
+            ));
+    $display("[%0t] %s: node %0d word %h: %0d atomics from %h to %h", $time, label, word.node,
+             word.addr, ops.size(), word.start_value, seen);
+    word.start_value = (found == 1) ? final_value : seen;
+    word.checked = 1;
+  end
+endfunction
+
+// A GET of a word in the episode may see any value the word took, byte by byte
+function automatic void widen_words();
+  foreach (atomic_words[k]) begin
+    atomic_word word = atomic_words[k];
+    for (int n = 0; n < NODES; n++)
+    for (int i = episode_start[n]; i < hosts[n].posted.size(); i++) begin
+      wqe w = hosts[n].posted[i];
+      if (!w.atomic() || w.dest != word.node || w.raddr != word.addr || !w.done) continue;
+      if (w.status_seen != ST_OK) continue;
+      for (int b = 0; b < 8; b++) begin
+        byte_list_t one;
+        longint unsigned after = apply_op_value(w, w.result_seen);
+        one.push_back(w.result_seen[b*8+:8]);
+        one.push_back(after[b*8+:8]);
+        model.images[word.node].values[word.addr+b] =
+            merged(model.images[word.node].get(word.addr + b), one);
+      end
+    end
+  end
+endfunction
+
+function automatic longint unsigned apply_op_value(wqe w, longint unsigned value);
+  if (w.opcode == OP_FADD) return value + w.operand_a;
+  return (value == w.operand_a) ? w.operand_b : value;
+endfunction
+
+// The words end with the value the serialization left
+function automatic void settle_words();
+  foreach (atomic_words[k]) begin
+    atomic_word word = atomic_words[k];
+    for (int b = 0; b < 8; b++)
+    model.images[word.node].set_known(word.addr + b, word.start_value[b*8+:8]);
+    model.check_node.push_back(word.node);
+    model.check_addr.push_back(word.addr);
+  end
+endfunction
+
+function automatic void begin_episode();
+  for (int n = 0; n < NODES; n++) episode_start[n] = hosts[n].posted.size();
+endfunction
+
+// Wait for every CQE, check the atomics, then the memory images
+task automatic finish_atomic_episode(string label, int limit = 300000);
+  for (int n = 0; n < NODES; n++) hosts[n].wait_done(limit, label);
+  for (int n = 0; n < NODES; n++) hosts[n].check_idle(label);
+  check_atomics(label);
+  widen_words();
+  for (int n = 0; n < NODES; n++) hosts[n].resolve();
+  settle_words();
+  foreach (known_addr[i]) model.images[known_node[i]].set_known(known_addr[i], known_value[i]);
+  known_node.delete();
+  known_addr.delete();
+  known_value.delete();
+  void'(model.check_memories(NODES, label));
+  begin_episode();
+endtask
+
+function automatic int other_node(int node);
+  return (node + 1 + $urandom_range(NODES - 2)) % NODES;
+endfunction
+
+// Random atomic on one of a few words of a node: FADD words, CAS words and mixed words
+function automatic wqe random_atomic(int node, int dest, int words, int fence_pct);
+  int index = $urandom_range(words - 1);
+  longint unsigned addr = atomic_addr(index);
+  longint unsigned guess;
+  wqe w;
+  case (index % 3)
+    0: w = make_fadd(node, dest, addr, {$urandom, $urandom});
+    1: begin
+      // Compare with a value the word may hold, and swap in a value it never held
+      if (cas_tokens[index].size() == 0 || $urandom_range(3) == 0) guess = 64'(index);
+      else guess = cas_tokens[index][$urandom_range(cas_tokens[index].size()-1)];
+      token_count++;
+      w = make_cas(node, dest, addr, guess, {16'(index), 16'(node), 32'(token_count)});
+      cas_tokens[index].push_back(w.operand_b);
+    end
+    default: begin
+      if ($urandom_range(1)) w = make_fadd(node, dest, addr, 64'($urandom_range(7)));
+      else
+        w = make_cas(node, dest, addr, 64'(index) + 64'($urandom_range(20)), {$urandom, $urandom});
+    end
+  endcase
+  w.fence = ($urandom_range(99) < fence_pct);
+  return w;
+endfunction
+
+// Give every node the words at their index values
+function automatic void reset_words(int words);
+  atomic_words.delete();
+  for (int n = 0; n < NODES; n++)
+  for (int i = 0; i < words; i++) void'(add_word(n, atomic_addr(i), 64'(i)));
+endfunction
+
+function automatic atomic_op synthetic_op(int opcode, longint unsigned a, longint unsigned b,
+                                          longint unsigned result, int node = 0, int epoch = 0);
+  atomic_op op = new();
+  op.w = new(node);
+  op.w.opcode = opcode;
+  op.w.operand_a = a;
+  op.w.operand_b = b;
+  op.node = node;
+  op.epoch = epoch;
+  op.result = result;
+  return op;
+endfunction
+
+// Run the search on cases with a known answer before trusting it with the design's results
+function automatic void check_search();
+  atomic_op ops[$];
+  longint unsigned final_value;
+  int found;
+
+  // Add 3 and 4 from 10, with a failed and a successful CAS in between
+  ops.push_back(synthetic_op(OP_FADD, 4, 0, 13));
+  ops.push_back(synthetic_op(OP_CAS, 99, 1, 17));
+  ops.push_back(synthetic_op(OP_FADD, 3, 0, 10));
+  ops.push_back(synthetic_op(OP_CAS, 17, 50, 17));
+  ops.push_back(synthetic_op(OP_FADD, 1, 0, 50));
+  found = find_serialization(ops, 10, final_value);
+  check(found == 1 && final_value == 51, $sformatf(
+        "serialization search finds the order of a known case (%0d, %0d)", found, final_value));
+
+  // The same results with one FADD executed twice have no serialization
+  ops.push_back(synthetic_op(OP_FADD, 3, 0, 10));
+  found = find_serialization(ops, 10, final_value);
+  check(found == 0, $sformatf("serialization search refuses a repeated result (%0d)", found));
+
+  // Two branches from one value, where only the second leads on
+  ops.delete();
+  ops.push_back(synthetic_op(OP_CAS, 5, 9, 5));
+  ops.push_back(synthetic_op(OP_FADD, 1, 0, 5));
+  ops.push_back(synthetic_op(OP_FADD, 64'hFFFF_FFFF_FFFF_FFFF, 0, 6));
+  found = find_serialization(ops, 5, final_value);
+  check(found == 1 && final_value == 9, $sformatf(
+        "serialization search backtracks (%0d, %0d)", found, final_value));
+
+  // A fence keeps the order of one requester
+  ops.delete();
+  ops.push_back(synthetic_op(OP_FADD, 2, 0, 0, 0, 1));
+  ops.push_back(synthetic_op(OP_FADD, 1, 0, 2, 0, 0));
+  found = find_serialization(ops, 0, final_value);
+  check(found == 0, $sformatf("serialization search keeps fence order (%0d)", found));
+endfunction
+
+task automatic atomic_bring_up();
+  check_search();
+  bring_up();
+  fill_all();
+  cas_succeeded = 0;
+  cas_failed = 0;
+  begin_episode();
+endtask
+
+//----------------------------------------------------------------------------
+// Tests
+//----------------------------------------------------------------------------
+
+// Each kind of FADD and CAS between two engines, with the results known in advance
+task automatic test_atomic_basic();
+  atomic_bring_up();
+  for (int n = 0; n < NODES; n++) begin
+    wqe list[$];
+    int d = (n + 1) % NODES;
+    longint unsigned start = {$urandom, $urandom};
+    longint unsigned put_value = {$urandom, $urandom};
+    longint unsigned base = ATOMIC_BASE + 64'h1000 * longint'(n);
+
+    // Set the words: a counter, a CAS word and a word a PUT writes first
+    void'(add_word(d, base, start));
+    void'(add_word(d, base + 8, 64'h1111));
+    void'(add_word(d, base + 64, put_value, 0));
+    write_word(d, base + 64, ~put_value);
+    write_word(n, LOCAL_BASE + 64'h2000, put_value);
+
+    // Add small, large and wrapping values in fence-separated steps
+    list.push_back(expect_result(make_fadd(n, d, base, 5), start));
+    list.push_back(expect_result(make_fadd(n, d, base, 0, 1), start + 5));
+    list.push_back(expect_result(make_fadd(n, d, base, 64'hFFFF_FFFF_FFFF_FFFF, 1), start + 5));
+    list.push_back(expect_result(make_fadd(n, d, base, 64'h8000_0000_0000_0000, 1), start + 4));
+
+    // Swap on a match, keep on a mismatch, swap to the same value
+    list.push_back(expect_result(make_cas(n, d, base + 8, 64'h1111, 64'h2222), 64'h1111));
+    list.push_back(expect_result(make_cas(n, d, base + 8, 64'h1111, 64'h3333, 1), 64'h2222));
+    list.push_back(expect_result(make_cas(n, d, base + 8, 64'h2222, 64'h2222, 1), 64'h2222));
+    list.push_back(expect_result(
+                   make_cas(n, d, base + 8, 64'h2222, 64'hFFFF_0000_FFFF_0000, 1), 64'h2222));
+
+    // A PUT, then behind a fence a FADD, then behind a fence a GET of the word
+    list.push_back(make_put(n, d, 8, 0, 64'h2000, 0, 1));
+    list[$].raddr = base + 64;
+    list.push_back(expect_result(make_fadd(n, d, base + 64, 3, 1), put_value));
+    list.push_back(make_get(n, d, 8, 0, 64'h3000, 1));
+    list[$].raddr = base + 64;
+    for (int b = 0; b < 8; b++) begin
+      longint unsigned after = put_value + 3;
+      known_node.push_back(n);
+      known_addr.push_back(LOCAL_BASE + 64'h3000 + b);
+      known_value.push_back(after[b*8+:8]);
+    end
+
+    // An atomic in a frame of PUTs and GETs to other bytes
+    list.push_back(make_put(n, d, 200, 512, 0, 0, 1));
+    list.push_back(expect_result(make_fadd(n, d, base, 1), start + 64'h8000_0000_0000_0004));
+    list.push_back(make_get(n, d, 64, 1024, 4096));
+    post_all(n, list);
+  end
+  finish_atomic_episode("atomic_basic");
+
+  // Check the GETs behind the fence read what the FADD wrote
+  for (int n = 0; n < NODES; n++) begin
+    longint unsigned landed = read_word(n, LOCAL_BASE + 64'h3000);
+    longint unsigned put_value = read_word(n, LOCAL_BASE + 64'h2000);
+    check(landed == put_value + 3, $sformatf(
+          "atomic_basic: node %0d GET behind the fence landed %h, expected %h",
+          n,
+          landed,
+          put_value + 3
+          ));
+  end
+  check_counters("atomic_basic");
+endtask
+
+// Several engines add to and swap the same few words at once
+task automatic test_atomic_contend();
+  int rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
+  atomic_bring_up();
+  reset_words(6);
+  for (int r = 0; r < rounds; r++) begin
+    string label = $sformatf("atomic_contend round %0d", r);
+    $display("[%0t] %s", $time, label);
+    for (int n = 0; n < NODES; n++) begin
+      wqe list[$];
+      for (int i = 0; i < 48; i++) list.push_back(random_atomic(n, (n == 0) ? 1 : 0, 6, 0));
+      if (NODES > 2)
+        for (int i = 0; i < 24; i++) list.push_back(random_atomic(n, other_node(n), 6, 0));
+      post_all(n, list);
+    end
+    finish_atomic_episode(label);
+  end
+  $display("[%0t] atomic_contend: %0d CAS succeeded, %0d failed", $time, cas_succeeded, cas_failed);
+  check(cas_succeeded > 0 && cas_failed > 0, "atomic_contend: CAS both succeeded and failed");
+  check_counters("atomic_contend");
+endtask
+
+// The 32-atomic gate behind a stalled PUT and behind held answers, then atomics and fences
+task automatic test_atomic_window();
+  wqe list[$];
+  longint unsigned start;
+  longint unsigned total;
+  int sent_before;
+  int sent;
+  int d = 1;
+  int slow = 2;
+  if (NODES < 3) $fatal(1, "atomic_window needs three engines");
+  atomic_bring_up();
+  reset_words(4);
+
+  // A PUT to a stalled peer, then 40 FADDs to another: the FADDs go on, commit waits
+  $display("[%0t] atomic_window: FADDs behind a stalled PUT", $time);
+  net.hold_pair[0][slow] = 1;
+  list.push_back(make_put(0, slow, 4096, 0, 0));
+  for (int i = 0; i < 40; i++) list.push_back(make_fadd(0, d, atomic_addr(0), 64'(i + 1)));
+  sent_before = net.atomic_sent[0];
+  post_all(0, list);
+  start = net.cycle;
+  while (net.atomic_sent[0] - sent_before < 40 && net.cycle - start < 30000) hosts[0].cycles(64);
+  sent = net.atomic_sent[0] - sent_before;
+  $display("[%0t] atomic_window: %0d of 40 FADDs left behind the stalled PUT", $time, sent);
+  check(sent >= ATOMIC_LIMIT, $sformatf(
+        "atomic_window: at least %0d FADDs left behind the stalled PUT (%0d)", ATOMIC_LIMIT, sent));
+  check(hosts[0].cq_count == 0, $sformatf(
+        "atomic_window: no CQE before the stalled PUT completes (%0d)", hosts[0].cq_count));
+  net.release_held(0, slow);
+  finish_atomic_episode("atomic_window stalled PUT");
+
+  // Hold the answers of two peers: 32 FADDs leave and the 33rd waits for a RESP to land
+  $display("[%0t] atomic_window: 33 FADDs to two peers with the answers held", $time);
+  list.delete();
+  net.hold_pair[d][0] = 1;
+  net.hold_pair[slow][0] = 1;
+  for (int i = 0; i < 33; i++)
+    list.push_back(make_fadd(0, (i % 2) ? slow : d, atomic_addr(i % 2 ? 0 : 1), 64'(1) << (i % 60)
+                   ));
+  sent_before = net.atomic_sent[0];
+  post_all(0, list);
+  start = net.cycle;
+  while (net.atomic_sent[0] - sent_before < 32 && net.cycle - start < 30000) hosts[0].cycles(64);
+  hosts[0].cycles(20000);
+  sent = net.atomic_sent[0] - sent_before;
+  check(sent == ATOMIC_LIMIT, $sformatf(
+        "atomic_window: %0d FADDs left while their answers were held (%0d)", ATOMIC_LIMIT, sent));
+  net.release_held(d, 0);
+  net.release_held(slow, 0);
+  finish_atomic_episode("atomic_window gate");
+  sent = net.atomic_sent[0] - sent_before;
+  check(sent == 33, $sformatf("atomic_window: the 33rd FADD left once answers landed (%0d)", sent));
+
+  // Atomics and fences mixed, with results known from ring order
+  $display("[%0t] atomic_window: atomics and fences", $time);
+  list.delete();
+  start = read_word(d, atomic_addr(2));
+  total = start;
+  for (int i = 0; i < 60; i++) begin
+    bit fence = (i % 5 == 0);
+    if (i % 7 == 3) list.push_back(make_nop(0, 1));
+    if (fence) begin
+      list.push_back(expect_result(make_fadd(0, d, atomic_addr(2), 64'(i), 1), total));
+      total += 64'(i);
+    end else list.push_back(make_fadd(0, d, atomic_addr(3), 64'(i) * 64'h1_0000_0001));
+  end
+  list.push_back(expect_result(make_cas(0, d, atomic_addr(2), total, 64'h5A5A, 1), total));
+  list.push_back(expect_result(make_fadd(0, d, atomic_addr(2), 1, 1), 64'h5A5A));
+  post_all(0, list);
+  finish_atomic_episode("atomic_window fences");
+  check_counters("atomic_window");
+endtask
+
+// Duplicated frames: atomics answered again from the replay cache, never executed twice
+task automatic test_atomic_dup();
+  int rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
+  atomic_bring_up();
+  reset_words(6);
+  for (int n = 0; n < NODES; n++) for (int d = 0; d < NODES; d++) net.reanswers[n][d] = 1;
+  net.faults.set_pair(0, 1, 0, 300, 0, 0);
+  for (int r = 0; r < rounds; r++) begin
+    string label = $sformatf("atomic_dup round %0d", r);
+    $display("[%0t] %s", $time, label);
+    for (int n = 0; n < NODES; n++) begin
+      wqe list[$];
+      for (int i = 0; i < 64; i++)
+      list.push_back(random_atomic(n, (n + 1) % NODES, 6, (i % 16 == 15) ? 100 : 0));
+      post_all(n, list);
+    end
+    finish_atomic_episode(label);
+  end
+  wait_switch_quiet();
+  print_faults();
+  check(net.faults.duplicated[0][1] + net.faults.duplicated[1][0] > 0,
+        "atomic_dup: frames were duplicated");
+  for (int n = 0; n < NODES; n++) begin
+    counter_expect[n][CNT_RX_DUP_REQ] = -1;
+    counter_expect[n][CNT_RX_EXECUTING] = -1;
+    counter_expect[n][CNT_RX_DUP_NO_SPACE] = -1;
+    counter_expect[n][CNT_RX_DUP_RESP] = -1;
+    counter_expect[n][CNT_RX_STRAY_RESP] = -1;
+    counter_expect[n][CNT_RX_OUT_OF_WINDOW] = -1;
+  end
+  check_counters("atomic_dup");
+endtask
+
+// Random PUT, GET, FADD and CAS with fences, under duplication and reordering
+task automatic test_atomic_mix();
+  int rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
+  atomic_bring_up();
+  reset_words(9);
+  for (int n = 0; n < NODES; n++) for (int d = 0; d < NODES; d++) net.reanswers[n][d] = 1;
+  net.faults.set_pair(0, 1, 0, 100, 100, 0);
+  for (int r = 0; r < rounds; r++) begin
+    string label = $sformatf("atomic_mix round %0d", r);
+    $display("[%0t] %s", $time, label);
+    for (int n = 0; n < NODES; n++) begin
+      wqe list[$];
+      int d = (n + 1) % NODES;
+      for (int i = 0; i < 80; i++) begin
+        wqe w;
+        int pick = $urandom_range(99);
+        if (pick < 40) w = random_atomic(n, d, 9, 10);
+        else if (pick < 50) begin
+          // Read an atomic word back, before or after its atomics
+          w = make_get(n, d, 8 * (1 + $urandom_range(2)), 0, 64'h3000 + 64 * i,
+                       $urandom_range(99) < 10);
+          w.raddr = atomic_addr($urandom_range(8));
+        end else w = random_request(n, d, WINDOW, 1024, 10);
+        list.push_back(w);
+      end
+      post_all(n, list);
+    end
+    finish_atomic_episode(label);
+  end
+  wait_switch_quiet();
+  print_faults();
+  check(net.faults.duplicated[0][1] + net.faults.duplicated[1][0] > 0,
+        "atomic_mix: frames were duplicated");
+  check(net.faults.overtaken[0][1] + net.faults.overtaken[1][0] > 0,
+        "atomic_mix: frames were reordered");
+  for (int n = 0; n < NODES; n++) begin
+    counter_expect[n][CNT_RX_DUP_REQ] = -1;
+    counter_expect[n][CNT_RX_EXECUTING] = -1;
+    counter_expect[n][CNT_RX_DUP_NO_SPACE] = -1;
+    counter_expect[n][CNT_RX_DUP_RESP] = -1;
+    counter_expect[n][CNT_RX_STRAY_RESP] = -1;
+    counter_expect[n][CNT_RX_OUT_OF_WINDOW] = -1;
+    counter_expect[n][CNT_RX_BAD_ACK] = -1;
+  end
+  check_counters("atomic_mix");
+endtask
