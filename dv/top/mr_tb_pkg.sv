@@ -701,6 +701,8 @@ package mr_tb_pkg;
     sent_frame outstanding[MAX_NODES][NUM_PEERS][$];
     int unretired_gets[MAX_NODES][NUM_PEERS];
     int atomics_unretired[MAX_NODES];
+    sent_frame answered_atomics[MAX_NODES][NUM_PEERS][int];
+    int atomic_replays[MAX_NODES];
     int atomic_sent[MAX_NODES];
     int last_ack_sent[MAX_NODES][NUM_PEERS];
     bit lenient[MAX_NODES][NUM_PEERS];
@@ -817,6 +819,7 @@ package mr_tb_pkg;
       next_psn[node][dest] = 0;
       last_ack_sent[node][dest] = 0;
       forget_atomics(node, dest);
+      answered_atomics[node][dest].delete();
       outstanding[node][dest].delete();
       unretired_gets[node][dest] = 0;
     endfunction
@@ -1139,13 +1142,18 @@ package mr_tb_pkg;
       foreach (outstanding[requester][node][i])
       if (outstanding[requester][node][i].psn == psn && outstanding[requester][node][i].has_get)
         s = outstanding[requester][node][i];
+      if (s == null && answered_atomics[requester][node].exists(psn))
+        s = answered_atomics[requester][node][psn];
       if (s == null) begin
         check(lenient[requester][node] || reanswers[requester][node], {
               tag, ": answers an outstanding REQ"});
         return;
       end
       // A duplicated REQ that completed is answered again
-      if (s.answered && reanswers[requester][node]) return;
+      if (s.answered && reanswers[requester][node]) begin
+        check_replay(node, requester, f, s);
+        return;
+      end
       check(!s.answered, {tag, ": first RESP for the REQ"});
       check(f.b[62] == s.get_records, {tag, ": one RESP record per GET record"});
       begin
@@ -1170,8 +1178,35 @@ package mr_tb_pkg;
       answer(requester, node, s);
     endfunction
 
+    // Atomics answered again carry the first answer's value, or zero once the cache moved on
+    function void check_replay(int node, int requester, frame f, sent_frame s);
+      int offset = 64;
+      int k = 0;
+      foreach (s.records[i]) begin
+        wqe w = s.records[i];
+        if (w.opcode != OP_GET && !w.atomic()) continue;
+        if (k >= f.b[62] || offset + 16 > f.b.size()) break;
+        if (w.atomic() && w.result_wire_seen) begin
+          longint unsigned value = f.field64(offset + 16);
+          check(value == w.result_wire || value == 0, $sformatf(
+                "node %0d RESP psn %0d to node %0d: record %0d answered again with %h, first answer %h",
+                node,
+                s.psn,
+                requester,
+                k,
+                value,
+                w.result_wire
+                ));
+          atomic_replays[node]++;
+        end
+        offset += 16 + (w.atomic() ? 16 : round16(w.length));
+        k++;
+      end
+    endfunction
+
     function void answer(int node, int dst, sent_frame s);
       if (s.answered) return;
+      if (s.atomic_records > 0) answered_atomics[node][dst][s.psn] = s;
       s.answered = 1;
       unretired_gets[node][dst] -= s.get_records;
       atomics_unretired[node] -= s.atomic_records;

@@ -605,6 +605,10 @@ task automatic test_atomic_dup();
   print_faults();
   check(net.faults.duplicated[0][1] + net.faults.duplicated[1][0] > 0,
         "atomic_dup: frames were duplicated");
+  $display("[%0t] atomic_dup: %0d atomics answered again", $time,
+           net.atomic_replays[0] + net.atomic_replays[1]);
+  check(net.atomic_replays[0] + net.atomic_replays[1] > 0,
+        "atomic_dup: duplicate atomics were answered again");
   for (int n = 0; n < NODES; n++) begin
     counter_expect[n][CNT_RX_DUP_REQ] = -1;
     counter_expect[n][CNT_RX_EXECUTING] = -1;
