@@ -65,6 +65,11 @@ function automatic wqe expect_result(wqe w, longint unsigned value);
   return w;
 endfunction
 
+function automatic wqe at_address(wqe w, longint unsigned raddr);
+  w.raddr = raddr;
+  return w;
+endfunction
+
 function automatic longint unsigned read_word(int node, longint unsigned addr);
   longint unsigned value = 0;
   for (int i = 7; i >= 0; i--) value = (value << 8) | memories[node].read_byte(addr + i);
@@ -452,11 +457,9 @@ task automatic test_atomic_basic();
                    make_cas(n, d, base + 8, 64'h2222, 64'hFFFF_0000_FFFF_0000, 1), 64'h2222));
 
     // A PUT, then behind a fence a FADD, then behind a fence a GET of the word
-    list.push_back(make_put(n, d, 8, 0, 64'h2000, 0, 1));
-    list[$].raddr = base + 64;
+    list.push_back(at_address(make_put(n, d, 8, 0, 64'h2000, 0, 1), base + 64));
     list.push_back(expect_result(make_fadd(n, d, base + 64, 3, 1), put_value));
-    list.push_back(make_get(n, d, 8, 0, 64'h3000, 1));
-    list[$].raddr = base + 64;
+    list.push_back(at_address(make_get(n, d, 8, 0, 64'h3000, 1), base + 64));
     for (int b = 0; b < 8; b++) begin
       longint unsigned after = put_value + 3;
       known_node.push_back(n);
