@@ -585,23 +585,43 @@ task automatic test_atomic_window();
   check_counters("atomic_window");
 endtask
 
+// Post atomics a few at a time, so that they travel in many small frames
+task automatic post_spaced(int node, int count, int burst, int gap);
+  for (int i = 0; i < count; i++) begin
+    hosts[node].post(random_atomic(node, (node + 1) % NODES, 6, (i % 16 == 15) ? 100 : 0));
+    if (i % burst == burst - 1) begin
+      hosts[node].doorbell();
+      hosts[node].cycles(gap);
+    end
+  end
+  hosts[node].doorbell();
+endtask
+
 // Duplicated frames: atomics answered again from the replay cache, never executed twice
 task automatic test_atomic_dup();
   int rounds;
+  int posting;
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
   atomic_bring_up();
   reset_words(6);
   for (int n = 0; n < NODES; n++) for (int d = 0; d < NODES; d++) net.reanswers[n][d] = 1;
-  net.faults.set_pair(0, 1, 0, 300, 0, 0);
+  net.faults.set_pair(0, 1, 0, 400, 0, 0);
   for (int r = 0; r < rounds; r++) begin
     string label = $sformatf("atomic_dup round %0d", r);
     $display("[%0t] %s", $time, label);
+    // Count the posting processes down, because a wait on the forks would also wait on the
+    // completion services
+    posting = NODES;
     for (int n = 0; n < NODES; n++) begin
-      wqe list[$];
-      for (int i = 0; i < 64; i++)
-      list.push_back(random_atomic(n, (n + 1) % NODES, 6, (i % 16 == 15) ? 100 : 0));
-      post_all(n, list);
+      automatic int k = n;
+      fork
+        begin
+          post_spaced(k, 64, 2, 300);
+          posting--;
+        end
+      join_none
     end
+    wait (posting == 0);
     finish_atomic_episode(label);
   end
   wait_switch_quiet();
@@ -619,38 +639,58 @@ task automatic test_atomic_dup();
     counter_expect[n][CNT_RX_DUP_RESP] = -1;
     counter_expect[n][CNT_RX_STRAY_RESP] = -1;
     counter_expect[n][CNT_RX_OUT_OF_WINDOW] = -1;
+    counter_expect[n][CNT_RX_BAD_ACK] = -1;
   end
   check_counters("atomic_dup");
 endtask
 
 // Random PUT, GET, FADD and CAS with fences, under duplication and reordering
+// One random PUT, GET, FADD or CAS, some of the GETs reading atomic words back
+function automatic wqe mixed_request(int node, int dest, int index);
+  wqe w;
+  int pick = $urandom_range(99);
+  if (pick < 40) return random_atomic(node, dest, 9, 10);
+  if (pick < 50) begin
+    w = make_get(node, dest, 8 * (1 + $urandom_range(2)), 0, 64'h3000 + 64 * index,
+                 $urandom_range(99) < 10);
+    return at_address(w, atomic_addr($urandom_range(8)));
+  end
+  return random_request(node, dest, WINDOW, 1024, 10);
+endfunction
+
+task automatic post_mixed(int node, int count, int burst, int gap);
+  for (int i = 0; i < count; i++) begin
+    hosts[node].post(mixed_request(node, (node + 1) % NODES, i));
+    if (i % burst == burst - 1) begin
+      hosts[node].doorbell();
+      hosts[node].cycles(gap);
+    end
+  end
+  hosts[node].doorbell();
+endtask
+
 task automatic test_atomic_mix();
   int rounds;
+  int posting;
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
   atomic_bring_up();
   reset_words(9);
   for (int n = 0; n < NODES; n++) for (int d = 0; d < NODES; d++) net.reanswers[n][d] = 1;
-  net.faults.set_pair(0, 1, 0, 100, 100, 0);
+  net.faults.set_pair(0, 1, 0, 200, 200, 0);
   for (int r = 0; r < rounds; r++) begin
     string label = $sformatf("atomic_mix round %0d", r);
     $display("[%0t] %s", $time, label);
+    posting = NODES;
     for (int n = 0; n < NODES; n++) begin
-      wqe list[$];
-      int d = (n + 1) % NODES;
-      for (int i = 0; i < 80; i++) begin
-        wqe w;
-        int pick = $urandom_range(99);
-        if (pick < 40) w = random_atomic(n, d, 9, 10);
-        else if (pick < 50) begin
-          // Read an atomic word back, before or after its atomics
-          w = make_get(n, d, 8 * (1 + $urandom_range(2)), 0, 64'h3000 + 64 * i,
-                       $urandom_range(99) < 10);
-          w.raddr = atomic_addr($urandom_range(8));
-        end else w = random_request(n, d, WINDOW, 1024, 10);
-        list.push_back(w);
-      end
-      post_all(n, list);
+      automatic int k = n;
+      fork
+        begin
+          post_mixed(k, 96, 1 + $urandom_range(5), 200);
+          posting--;
+        end
+      join_none
     end
+    wait (posting == 0);
     finish_atomic_episode(label);
   end
   wait_switch_quiet();
