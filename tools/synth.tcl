@@ -50,12 +50,21 @@ foreach dir [lsort -unique $include_dirs] {
 foreach name [lsort -unique $defines] {
   lappend rtl_args -define $name
 }
+if {[info exists env(SYN_PARAMS)]} {
+  foreach param $env(SYN_PARAMS) {
+    lappend rtl_args -parameter $param
+  }
+}
 read_rtl {*}$rtl_args {*}[lsort -unique $sources]
 link_design $top
 read_sdc $sdc_file
 
-# Build and write
-synthesize
+# Build and write, keeping the stages as hints for the equivalence check
+if {[info exists env(SYN_STAGES)] && $env(SYN_STAGES) ne ""} {
+  synthesize -stages $env(SYN_STAGES)
+} else {
+  synthesize
+}
 write_netlist $out_dir/$top.v
 
 # Reports

@@ -14,3 +14,12 @@ SYNTH_REPORT = sh $(MR_ROOT)/tools/synth_report.sh
 
 # Elaboration of a test top alone, to tell a build error from a failure
 SIM_ELAB := poppy elab --timescale 1ns/1ps
+
+# Layout: the router runs the stock flow in place of OpenROAD
+PNR_EXE := $(shell command -v laypnr)
+
+# Equivalence of one routed unit with its RTL
+EQ_RUN = sh $(MR_ROOT)/tools/eq_unit.sh
+
+# Gate-level simulation: cell timing left out, the netlist starts from X
+GATE_SIM_FLAGS := -nospecify
