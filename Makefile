@@ -10,6 +10,8 @@ SMALL_TOP := mr_engine_small
 
 include tools/tools.mk
 include syn/synth.mk
+include syn/pnr/pnr.mk
+include dv/gate/gate.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 

@@ -1,0 +1,44 @@
+# Layout of one unit of the small build
+
+# Pick the unit
+export PLATFORM = asap7
+export DESIGN_NAME ?= mr_wqe_decode
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+# Take the unit's netlist from synthesis
+MR_PNR_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+MR_SYN_DIR ?= $(MR_ROOT)/build/syn
+export SYNTH_NETLIST_FILES = $(MR_SYN_DIR)/$(DESIGN_NAME)/$(DESIGN_NAME).v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(MR_PNR_DIR)mr_unit.sdc
+
+# Use regular and low Vt, as synthesis does
+export ASAP7_USE_VT = RVT LVT
+
+# Add the register-file macros
+include $(MR_PNR_DIR)../macros.mk
+export ADDITIONAL_LEFS = $(MR_MACRO_LEFS)
+export ADDITIONAL_LIBS = $(MR_MACRO_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Time the slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# Repair with a little setup margin and full hold repair
+export SETUP_SLACK_MARGIN ?= 10
+export HOLD_SLACK_MARGIN ?= 10
+export TNS_END_PERCENT = 100
+
+# Hooks
+export PRE_CTS_TCL = $(MR_PNR_DIR)reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(MR_PNR_DIR)unit_report.tcl
