@@ -61,7 +61,7 @@ started=$(date +%s)
 (cd "$work" && eqcheck --config job.yaml > eq.log 2>&1)
 status=$?
 elapsed=$(($(date +%s) - started))
-grep -iE "equivalent|differ|no answer|refused" "$work/eq.log" | tail -3 | sed 's/^/eq:   /'
+sed -n 's/.*Verdict: \([^:]*\).*/eq:   verdict \1/p' "$work/eq.log" | tail -1
 if [ $status -eq 0 ]; then
   echo "eq: $top proved equal in $elapsed s"
 else
