@@ -34,10 +34,23 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Units whose port count sets the die: pins one track apart, and a die large
+# enough to take them all
+MR_PORT_BOUND_UNITS := mr_axi_port
+ifneq ($(filter $(DESIGN_NAME),$(MR_PORT_BOUND_UNITS)),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION = 12
+endif
+
 # Repair with a little setup margin and full hold repair
 export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN ?= 10
 export TNS_END_PERCENT = 100
+
+# Leave out the IR drop analysis of the final report, which is not part of
+# the unit sign-off
+export PWR_NETS_VOLTAGES =
+export GND_NETS_VOLTAGES =
 
 # Hooks
 export PRE_CTS_TCL = $(MR_PNR_DIR)reset_timing.tcl
