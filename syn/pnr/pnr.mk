@@ -39,7 +39,7 @@ pnr-units: $(addprefix pnr-,$(PNR_UNITS))
 # step is left to the report reader, so that the other units still run.
 pnr-%:
 	@mkdir -p $(PNR_DIR)/syn/$* $(PNR_DIR)/eq/$* $(PNR_DIR)/log
-	@rm -rf $(PNR_DIR)/eq/$*/in/st $(call pnr_results,$*) $(PNR_DIR)/reports/asap7/$*
+	@rm -rf $(PNR_DIR)/eq/$*/in/st $(call pnr_results,$*) $(PNR_DIR)/reports/asap7/$* $(PNR_DIR)/logs/asap7/$*
 	@echo "pnr: $* synthesis"
 	SYN_THREADS=$(PNR_CORES) SYN_PARAMS='$(PNR_PARAMS_$*)' SYN_STAGES=$(PNR_DIR)/eq/$*/in/st \
 	  $(SYNTH_RUN) $* $(SYN_FILES) $(PNR_SDC) $(PNR_DIR)/syn/$* \
