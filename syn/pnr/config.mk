@@ -20,7 +20,12 @@ include $(MR_PNR_DIR)../macros.mk
 export ADDITIONAL_LEFS = $(MR_MACRO_LEFS)
 export ADDITIONAL_LIBS = $(MR_MACRO_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# A register file has its signal pins, about 270 on the 128-row one, on M4
+# along one long edge, so every escape runs through the channel beside it.
+# Channels of 2 um left thousands of M4 spacing violations after routing,
+# so the halo is 10 um across the rows and 2 um along them.
+export MACRO_PLACE_HALO = 10 2
 
 # Time the slow and fast corners
 export CORNER = WC
@@ -33,6 +38,14 @@ export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
+
+# Units with register files get room for the halos
+MR_MACRO_UNITS := mr_sq_fetch mr_commit mr_wqe_store mr_rx_parser \
+  mr_reliability mr_resp_build mr_resp_land mr_tx_queues mr_tx_form \
+  mr_tx_build mr_payload_fetch mr_tx_out
+ifneq ($(filter $(DESIGN_NAME),$(MR_MACRO_UNITS)),)
+export CORE_UTILIZATION = 25
+endif
 
 # Units whose port count sets the die: pins one track apart, and a die large
 # enough to take them all
