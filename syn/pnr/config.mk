@@ -67,4 +67,5 @@ export GND_NETS_VOLTAGES =
 
 # Hooks
 export PRE_CTS_TCL = $(MR_PNR_DIR)reset_timing.tcl
+export POST_CTS_TCL = $(MR_PNR_DIR)hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(MR_PNR_DIR)unit_report.tcl
