@@ -66,6 +66,7 @@ export PWR_NETS_VOLTAGES =
 export GND_NETS_VOLTAGES =
 
 # Hooks
+export POST_MACRO_PLACE_TCL = $(MR_PNR_DIR)macro_align.tcl
 export PRE_CTS_TCL = $(MR_PNR_DIR)reset_timing.tcl
 export POST_CTS_TCL = $(MR_PNR_DIR)hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(MR_PNR_DIR)unit_report.tcl
