@@ -15,9 +15,15 @@ export SDC_FILE = $(MR_PNR_DIR)mr_unit.sdc
 # Use regular and low Vt, as synthesis does
 export ASAP7_USE_VT = RVT LVT
 
-# Add the register-file macros
+# Add the register-file macros. The 128-row abstract is read from a copy
+# whose M4 supply stripes stop 96 nm short of the macro edge, as those of the
+# 64-row one do. In the platform's copy they stop at 48 nm, 24 nm from the end
+# of a signal pin on the same track, which breaks the 40 nm end-to-end rule of
+# M4 wherever that pin is connected.
 include $(MR_PNR_DIR)../macros.mk
-export ADDITIONAL_LEFS = $(MR_MACRO_LEFS)
+MR_PNR_LEF_DIR ?= $(MR_ROOT)/build/pnr/lef
+export ADDITIONAL_LEFS = $(MR_PNR_LEF_DIR)/fakeregfile_128x64.lef \
+  $(filter-out %/fakeregfile_128x64.lef,$(MR_MACRO_LEFS))
 export ADDITIONAL_LIBS = $(MR_MACRO_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 

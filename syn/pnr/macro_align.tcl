@@ -1,17 +1,26 @@
 # Register-file pins on routing tracks
 
 # Shift each macro by less than one pitch, so that every signal pin sits on a
-# track of its own layer and under a track of the layer above. The
-# register-file pins are single M4 squares at the edge, and reached off the
-# M5 tracks they left thousands of spacing violations.
-proc nearest_offset {position tracks} {
+# track of its own layer and halfway between two tracks of the layer above.
+# The register-file pins are M4 squares at the edge, 24 nm from the ends of
+# the macro's own M4 supply pins. A via dropped on a pin's centre comes too
+# close to those supply pins, and in the first layouts that gave thousands of
+# spacing violations. Halfway between, one of the two tracks lies just outside
+# the macro and takes the via clear of them.
+proc nearest_offset {position tracks {bias 0}} {
   set best ""
   foreach track $tracks {
+    set track [expr {$track + $bias}]
     if {$best eq "" || abs($track - $position) < abs($best - $position)} {
       set best $track
     }
   }
   return [expr {$best - $position}]
+}
+
+# Half the spacing of a track grid in one direction
+proc half_pitch {tracks} {
+  return [expr {([lindex $tracks 1] - [lindex $tracks 0]) / 2}]
 }
 
 set block [ord::get_db_block]
@@ -50,11 +59,13 @@ foreach inst [$block getInsts] {
   set centre_x [expr {([$rect xMin] + [$rect xMax]) / 2}]
   set centre_y [expr {([$rect yMin] + [$rect yMax]) / 2}]
   if {[$layer getDirection] eq "HORIZONTAL"} {
+    set upper_tracks [$upper_grid getGridX]
     set shift_y [nearest_offset $centre_y [$own_grid getGridY]]
-    set shift_x [nearest_offset $centre_x [$upper_grid getGridX]]
+    set shift_x [nearest_offset $centre_x $upper_tracks [half_pitch $upper_tracks]]
   } else {
+    set upper_tracks [$upper_grid getGridY]
     set shift_x [nearest_offset $centre_x [$own_grid getGridX]]
-    set shift_y [nearest_offset $centre_y [$upper_grid getGridY]]
+    set shift_y [nearest_offset $centre_y $upper_tracks [half_pitch $upper_tracks]]
   }
   if {$shift_x == 0 && $shift_y == 0} {
     continue

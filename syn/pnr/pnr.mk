@@ -18,11 +18,17 @@ PNR_PARAMS_mr_tx_form := REC_W=59
 PNR_PARAMS_mr_rx_window := NUM_PEERS=8
 
 pnr_flow = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
-  DESIGN_NAME=$(1) WORK_HOME=$(PNR_DIR) MR_SYN_DIR=$(PNR_DIR)/syn \
+  DESIGN_NAME=$(1) WORK_HOME=$(PNR_DIR) MR_SYN_DIR=$(PNR_DIR)/syn MR_PNR_LEF_DIR=$(PNR_DIR)/lef \
   OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
 pnr_results = $(PNR_DIR)/results/asap7/$(1)/base
 
 .PHONY: pnr pnr-units
+
+# Trim the M4 supply stripes of the 128-row register file (see config.mk)
+$(PNR_DIR)/lef/fakeregfile_128x64.lef: $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef
+	@mkdir -p $(dir $@)
+	sed 's/RECT 0\.048 \([0-9.]*\) 8\.312 /RECT 0.096 \1 8.264 /' $< > $@
+	@test $$(grep -c 'RECT 0.096 .* 8.264 ' $@) -gt 0 || { echo "pnr: no supply stripe trimmed in $@"; exit 1; }
 
 # Run every unit, then read the reports and the equivalence results
 pnr: pnr-units
@@ -37,7 +43,7 @@ pnr-units: $(addprefix pnr-,$(PNR_UNITS))
 
 # One unit: synthesis, layout, equivalence of the routed netlist. A failed
 # step is left to the report reader, so that the other units still run.
-pnr-%:
+pnr-%: $(PNR_DIR)/lef/fakeregfile_128x64.lef
 	@mkdir -p $(PNR_DIR)/syn/$* $(PNR_DIR)/eq/$* $(PNR_DIR)/log
 	@rm -rf $(PNR_DIR)/eq/$*/in/st $(call pnr_results,$*) $(PNR_DIR)/reports/asap7/$* $(PNR_DIR)/logs/asap7/$*
 	@echo "pnr: $* synthesis"
