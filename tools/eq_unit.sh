@@ -26,15 +26,19 @@ for macro in $MR_MACRO_NAMES; do
   ref_args="$ref_args --blackbox $macro"
 done
 gatesyn ref $ref_args -o "$work/in/ref.v" --findings "$work/in/ref.found" \
-  -f "$file_list" > "$work/ref.log" 2>&1 || {
+  -f "$file_list" $MR_MACRO_MODELS > "$work/ref.log" 2>&1 || {
   tail -20 "$work/ref.log"
   echo "eq: FAILED: no reference for $top"
   exit 1
 }
 
-# Write the job: the macros are compared at their pins
+# Write the job: the macros come from the box file and are compared at their
+# pins, so their Liberty files are left out
 libs=""
 for lib in $SYN_LIBS; do
+  case " $MR_MACRO_NAMES " in
+    *" $(basename "$lib" .lib) "*) continue ;;
+  esac
   libs="$libs${libs:+, }'$lib'"
 done
 hints=""
