@@ -22,6 +22,10 @@ pnr_flow = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
   OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
 pnr_results = $(PNR_DIR)/results/asap7/$(1)/base
 
+# The macro models declare the register files, which stay black boxes in the
+# reference of the equivalence check
+PNR_MACRO_MODELS := $(foreach m,$(MR_MACRO_NAMES),$(MR_ROOT)/syn/models/$(m).v)
+
 .PHONY: pnr pnr-units
 
 # Trim the M4 supply stripes of the 128-row register file (see config.mk)
@@ -59,6 +63,6 @@ pnr-%: $(PNR_DIR)/lef/fakeregfile_128x64.lef
 	  { tail -20 $(PNR_DIR)/log/$*.log; echo "pnr: $* layout failed"; }; \
 	echo "pnr: $* layout took $$(($$(date +%s) - started)) s"
 	@echo "pnr: $* equivalence"
-	-MR_MACRO_NAMES='$(MR_MACRO_NAMES)' $(EQ_RUN) $* $(call pnr_results,$*)/6_final.v \
+	-MR_MACRO_NAMES='$(MR_MACRO_NAMES)' MR_MACRO_MODELS='$(PNR_MACRO_MODELS)' $(EQ_RUN) $* $(call pnr_results,$*)/6_final.v \
 	  $(PNR_DIR)/eq/$* $(SYN_FILES) $(PNR_PARAMS_$*); \
 	  echo $$? > $(PNR_DIR)/eq/$*/status
