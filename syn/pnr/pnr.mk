@@ -28,6 +28,13 @@ PNR_MACRO_MODELS := $(foreach m,$(MR_MACRO_NAMES),$(MR_ROOT)/syn/models/$(m).v)
 
 .PHONY: pnr pnr-units
 
+define pnr_equivalence
+	@echo "pnr: $(1) equivalence"
+	-MR_MACRO_NAMES='$(MR_MACRO_NAMES)' MR_MACRO_MODELS='$(PNR_MACRO_MODELS)' \
+	  $(EQ_RUN) $(1) $(call pnr_results,$(1))/6_final.v $(PNR_DIR)/eq/$(1) \
+	  $(SYN_FILES) $(PNR_PARAMS_$(1)); echo $$? > $(PNR_DIR)/eq/$(1)/status
+endef
+
 # Trim the M4 supply stripes of the 128-row register file (see config.mk)
 $(PNR_DIR)/lef/fakeregfile_128x64.lef: $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef
 	@mkdir -p $(dir $@)
@@ -62,7 +69,8 @@ pnr-%: $(PNR_DIR)/lef/fakeregfile_128x64.lef
 	  -o $(call pnr_results,$*)/1_2_yosys.sdc finish >> $(PNR_DIR)/log/$*.log 2>&1 || \
 	  { tail -20 $(PNR_DIR)/log/$*.log; echo "pnr: $* layout failed"; }; \
 	echo "pnr: $* layout took $$(($$(date +%s) - started)) s"
-	@echo "pnr: $* equivalence"
-	-MR_MACRO_NAMES='$(MR_MACRO_NAMES)' MR_MACRO_MODELS='$(PNR_MACRO_MODELS)' $(EQ_RUN) $* $(call pnr_results,$*)/6_final.v \
-	  $(PNR_DIR)/eq/$* $(SYN_FILES) $(PNR_PARAMS_$*); \
-	  echo $$? > $(PNR_DIR)/eq/$*/status
+	$(call pnr_equivalence,$*)
+
+# The equivalence check alone, on a unit already laid out
+pnr-eq-%:
+	$(call pnr_equivalence,$*)
