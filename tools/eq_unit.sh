@@ -26,7 +26,7 @@ for macro in $MR_MACRO_NAMES; do
   ref_args="$ref_args --blackbox $macro"
 done
 gatesyn ref $ref_args -o "$work/in/ref.v" --findings "$work/in/ref.found" \
-  -f "$file_list" $MR_MACRO_MODELS > "$work/ref.log" 2>&1 || {
+  -f "$file_list" ${MR_MACRO_MODELS:-} > "$work/ref.log" 2>&1 || {
   tail -20 "$work/ref.log"
   echo "eq: FAILED: no reference for $top"
   exit 1
