@@ -45,7 +45,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# Units with register files get room for the halos
+# Units with register files, and the packer's sub-units alike, get room for
+# the halos
 MR_MACRO_UNITS := mr_sq_fetch mr_commit mr_wqe_store mr_rx_parser \
   mr_reliability mr_resp_build mr_resp_land mr_tx_queues mr_tx_form \
   mr_tx_build mr_payload_fetch mr_tx_out
