@@ -102,7 +102,7 @@ of consecutive blocks writes disjoint banks and a WQE of four blocks reads in
 one access. Read port 0 returns the four blocks from the slot, block k of the
 WQE in ``rd0_rdata[k*256 +: 256]``, with slots taken modulo the ring size.
 Port 1 returns the header block only. Each port accepts one read a cycle when
-ready, and ``rdN_rvalid`` rises exactly two cycles after the accepted
+ready, and ``rdN_rvalid`` rises exactly three cycles after the accepted
 request, in request order. Port 1 has priority when both want the same bank.
 
 Decoder (``mr_wqe_decode``)
@@ -218,6 +218,20 @@ retired), head slot, record count, response records, response flag, epoch.
   after a fence never reads its payload before an earlier GET has landed in
   the same buffer.
 
+``mr_reliability`` connects three modules:
+
+===================  =========================================================
+Module               Contents
+===================  =========================================================
+``mr_rel_ring``      descriptor RAM, per-peer PSNs and counts, landing FIFO,
+                     and the read pipeline that RESP checks, landings, ACKs,
+                     down scans and base advances share
+``mr_rel_ack``       ACK engine (range check, cumulative walk, SACK bits) and
+                     the cumulative pointer of each peer
+``mr_rel_retire``    retire queue, slot walks, ``retired_*``, ``credit_ret_*``
+                     and ``resp_held``
+===================  =========================================================
+
 RX parser (``mr_rx_parser``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -269,6 +283,19 @@ receive window, then either ``ack_req_*`` (PUT-only frame) or a job on
 ``m_job_*`` naming the frame's source, PSN and response record count. A
 duplicate frame writes nothing and completes at once in order.
 
+The responder is made of four modules:
+
+=====================  =====================================================
+Module                 Contents
+=====================  =====================================================
+``mr_req_walk``        body window of three beats and the record walker
+``mr_put_write``       PUT write bursts with the 4 KB split, data
+                       realignment and the B count of each frame
+``mr_get_desc``        response descriptor queue, with the counts that show
+                       when every descriptor of a frame has left
+``mr_req_complete``    frame queue, in-order completion and the job queue
+=====================  =====================================================
+
 RESP builder (``mr_resp_build``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -280,6 +307,19 @@ order, it reads the GET data (read client 2), builds the records and offers
 a RESP frame on ``m_frame_*`` once all its data is present. Descriptors are
 freed when the frame has been sent.
 
+``mr_resp_build`` connects these modules and holds the RESP buffer banks and
+the frame offer and body stream:
+
+===================  =========================================================
+Module               Contents
+===================  =========================================================
+``mr_resp_store``    descriptor RAMs of the partitions and the duplicate pool,
+                     with their counts and pointers
+``mr_resp_setup``    job queue, pool scan, record headers and pad chunks,
+                     read commands and the queue of built frames
+``mr_resp_read``     GET data reads and their realignment into the buffer
+===================  =========================================================
+
 RESP landing (``mr_resp_land``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -289,15 +329,43 @@ realignment (write client 1). When every write of the frame has its B
 response it pulses ``land_done_*``. Atomic results go to commit on
 ``result_*`` (later release).
 
+The record parser (``mr_land_parse``) reads the headers, issues the image
+reads and fills the command, data and LADDR queues. The writer
+(``mr_land_write``) prepares each record from these queues and streams its
+data to memory. ``mr_resp_land`` itself keeps the frame queue, the AW queue,
+the B count of each frame, the atomic results and in-order retirement.
+
 TX arbiter (``mr_tx_arb``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Chooses between whole frames: ACK, then RESP, then REQ. ACK requests set a
-pending bit per peer. Any frame sent to a peer clears that peer's pending
-bit, because every frame carries the ACK fields. For the chosen frame it
-reads the peer's MAC and IP and the receive window's ACK state, builds the
-64-byte header with its IPv4 checksum, and streams header and body with no
-gap. In the 512-bit build the header is exactly the first beat.
+Builds frame headers in a shared two-stage pipeline and chooses the class of
+each frame at the frame boundary. ACK requests set a pending bit per peer.
+The build stage takes one header a cycle, an ACK for a pending peer first,
+then a RESP, then a REQ, each while its class holds fewer than four headers.
+For each header it reads the peer's MAC and IP and the receive window's ACK
+state and computes the IPv4 checksum. Finished headers wait in one
+four-entry queue per class, and a class whose queue is empty sends straight
+from the build stage, so a lone frame's first beat leaves three cycles after
+its descriptor is offered.
+
+When the frame on the wire has loaded its last beat, the next frame is taken
+from the highest class that claims the boundary. ACK claims it while a
+request arrives, a peer is pending or an ACK header is in build or queued,
+and RESP while a descriptor is offered or a RESP header is in build or
+queued. A claiming class whose header is not yet built holds the stream
+idle, which costs at most three cycles and keeps a long lower-class frame
+from starting ahead of it. An ACK request therefore waits for the beats left
+of the frame on the wire and at most four cycles, as ``doc/interface.rst``
+states. Headers and bodies of one class leave in order, and the header and
+body stream with no gap.
+
+Picking an ACK clears the peer's pending bit and marks the peer busy until
+that ACK's first beat leaves. A busy peer is not picked again, so requests
+that arrive while its ACK waits gather into one later ACK, which reads the
+window after them. A request in the cycle its peer is picked keeps its bit.
+Data frames carry the ACK fields of their peer but do not clear the bit,
+because they can wait behind higher classes after their header is built. In
+the 512-bit build the header is exactly the first beat.
 
 Memory port (``mr_axi_port``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -334,18 +402,19 @@ Cycle  Step
 0      the register file takes SQ_TAIL, and the fetcher sees it at once
 4      the fetcher issues the ring read
 120    the last ring beat returns and is written to the WQE image
-132    the payload read is issued
-248    the last payload beat returns
-254    the first TX beat (the header) is sent
+133    the payload read is issued
+249    the last payload beat returns
+256    the first TX beat (the header) is sent
 =====  ================================================================
 
-Between cycles 120 and 132, the header passes the fetcher's queue (bypassed
+Between cycles 120 and 133, the header passes the fetcher's queue (bypassed
 while empty), the one-stage decoder and the issue window, the queue marks the
 peer non-empty from its append FIFO, the scheduler picks the peer, formation
-pops the slot, the WQE image is read in two cycles and the payload read is
-issued from the image data. Between cycles 248 and 254 the data is realigned
-into the payload buffer, the frame is offered, and the TX arbiter builds the
-header with its checksum.
+pops the slot, the WQE image is read in three cycles and the payload read is
+issued from the image data. Between cycles 249 and 256 the data is realigned
+into the payload buffer, the frame is offered, its first row is read from
+the buffer in two cycles, and the TX arbiter builds the header with its
+checksum.
 
 On the way back, the last beat of the ACK commits the frame in the RX parser,
 whose ACK fields reach reliability in the handshake cycle. The ACK engine
@@ -362,10 +431,41 @@ RAMs
 ----
 
 Every array sits behind ``mr_ram_1r1w`` or ``mr_ram_1r1w_be`` (registered
-read, one cycle) or ``mr_fifo``. A FIFO of more than 4,096 bits keeps its
-entries in an ``mr_ram_1r1w`` and prefetches its head into a two-entry output
-queue. In synthesis, arrays over 4,096 bits are built from the ASAP7
-register-file macros (``fakeregfile_128x64`` and ``fakeregfile_64x64``,
-which have separate read and write ports and a write mask) by
-``mr_ram_tile_array``. The single-port fakeram macros cannot serve a 1R1W
-array.
+read, one cycle) or ``mr_fifo``. In synthesis, arrays over 4,096 bits are
+built from the ASAP7 register-file macros (``fakeregfile_128x64`` and
+``fakeregfile_64x64``, which have separate read and write ports and a write
+mask) by ``mr_ram_tile_array``. The single-port fakeram macros cannot serve a
+1R1W array.
+
+A wide array spreads over many macros, and one register driving all their
+address pins cannot meet the clock. The wrappers therefore take ``IN_REG``:
+when it is 1, the address, data, mask and enable of both ports are
+registered inside the wrapper, so every write and every read lands one cycle
+later and read data returns two cycles after the request. The tiles keep one
+copy of the address and enable registers for every four macros, so no
+register drives the pins of more than four. Because both ports move by the same cycle, a read and a write
+keep the order they had at the wrapper's pins, and the flop model gives the
+same latency as the tiles. The arrays below use it.
+
+=======================  =========  ========  =============================
+Array                    Shape      Macros    Reader
+=======================  =========  ========  =============================
+RX frame buffer          256 x 512  16        ``mr_rx_deliver``, two-stage
+                                              read pipe
+Payload banks (two)      128 x 512  8 each    ``mr_tx_out``, two-stage read
+                                              pipe
+WQE image banks (four)   256 x 256  8 each    ``mr_wqe_store``, data three
+                                              cycles after the request
+=======================  =========  ========  =============================
+
+A FIFO of more than 4,096 bits keeps its entries in an ``mr_ram_1r1w`` and
+prefetches them into a three-entry output queue, whose head is the output
+register. The fetch is decided from the queue level and the fetch in
+flight, never from ``m_ready``, so a consumer's ready reaches no RAM pin.
+Three entries cover the word in flight, so the FIFO passes one word a cycle.
+A push into an empty FIFO goes straight to the queue. ``m_valid`` is high
+whenever the FIFO holds a word, as in the flop FIFO.
+
+The image queue of the TX build (four words of 1,083 bits) would take 17
+macros for four rows. It is split into two FIFOs that move together, each
+under the limit, so it is built from flip-flops.

@@ -274,8 +274,13 @@ module tb_packer;
   int unformed[4];
   int unretired[4];
 
-  assign form_next_ok  = (unformed[epoch_cur] == 0);
-  assign fence_waiting = (gen_epoch != epoch_cur);
+  // Present the model's state at the falling edge. The model updates it with
+  // blocking writes at the rising edge, and Verilator lets the engine read
+  // such a write at the same edge.
+  always @(negedge clk) begin
+    form_next_ok  <= (unformed[epoch_cur] == 0);
+    fence_waiting <= (gen_epoch != epoch_cur);
+  end
 
   // ------------------------------------------------------------------
   // Reliability model
@@ -312,14 +317,13 @@ module tb_packer;
   int mem_errors_sent = 0;
   int mem_errors_seen = 0;
 
-  always_comb m_frm_psn = 24'(next_psn[m_frm_peer]);
-
-  genvar gp;
-  generate
-    for (gp = 0; gp < NUM_PEERS; gp++) begin : g_window
-      assign rel_window_open[gp] = rate_mode ? 1'b1 : (open_frames[gp] < WINDOW);
+  // Present PSNs and windows at the falling edge, as the epoch flags above
+  always @(negedge clk) begin
+    m_frm_psn <= 24'(next_psn[m_frm_peer]);
+    for (int p = 0; p < NUM_PEERS; p++) begin
+      rel_window_open[p] <= rate_mode || (open_frames[p] < WINDOW);
     end
-  endgenerate
+  end
 
   function automatic int key_of(int peer, int psn);
     return peer * (1 << 24) + psn;
@@ -453,29 +457,34 @@ module tb_packer;
   end
 
   // ------------------------------------------------------------------
-  // WQE image port: data two cycles after the accepted read
+  // WQE image port: data three cycles after the accepted read
   // ------------------------------------------------------------------
   logic img_p1_valid;
   logic [SLOT_W-1:0] img_p1_slot;
   logic img_p2_valid;
   logic [SLOT_W-1:0] img_p2_slot;
+  logic img_p3_valid;
+  logic [SLOT_W-1:0] img_p3_slot;
 
   always @(posedge clk) begin
     if (rst) begin
       img_p1_valid <= 1'b0;
       img_p2_valid <= 1'b0;
+      img_p3_valid <= 1'b0;
       m_img_ready  <= 1'b0;
     end else begin
       img_p1_valid <= m_img_valid && m_img_ready;
       img_p2_valid <= img_p1_valid;
+      img_p3_valid <= img_p2_valid;
       m_img_ready  <= rate_mode ? 1'b1 : ($urandom_range(0, 7) != 0);
     end
     img_p1_slot <= m_img_slot;
     img_p2_slot <= img_p1_slot;
+    img_p3_slot <= img_p2_slot;
   end
 
-  assign img_rvalid = img_p2_valid;
-  always_comb img_rdata = img_p2_valid ? image_of(img_p2_slot) : '0;
+  assign img_rvalid = img_p3_valid;
+  always_comb img_rdata = img_p3_valid ? image_of(img_p3_slot) : '0;
 
   // ------------------------------------------------------------------
   // Memory read slave, out of order between IDs
@@ -775,6 +784,11 @@ module tb_packer;
       end
   endtask
 
+  function automatic bit peer_frames_open(int p);
+    foreach (frames[i]) if (frames[i].peer == p && !frames[i].retired) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic peer_open(int p);
     @(posedge clk);
     $display("cycle %0d: peer %0d up again", cycle, p);
@@ -883,12 +897,14 @@ module tb_packer;
       gen_on = 0;
     end else begin
       while (appended < num_requests / 3) @(posedge clk);
-      down_peer = 7;
+      // Take a peer down that holds queued slots with +down_peer=N
+      if (!$value$plusargs("down_peer=%d", down_peer)) down_peer = 7;
       peer_down(down_peer);
       while (peer_tx_busy[down_peer]) @(posedge clk);
       repeat (20) @(posedge clk);
       check(peer_slots[down_peer].size() == 0, "down peer still has queued slots");
-      while (credit_queue.size() > 0) @(posedge clk);
+      // Open the peer once quiet, with no frame of it left to retire
+      while (credit_queue.size() > 0 || peer_frames_open(down_peer)) @(posedge clk);
       peer_open(down_peer);
       while (appended < num_requests) begin
         @(posedge clk);
