@@ -29,8 +29,8 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # A register file has its signal pins, about 270 on the 128-row one, on M4
 # along one long edge, so every escape runs through the channel beside it.
-# Channels of 2 um left thousands of M4 spacing violations after routing,
-# so the halo is 10 um across the rows and 2 um along them.
+# The halo is 10 um across the rows and 2 um along them to give that channel
+# room.
 export MACRO_PLACE_HALO = 10 2
 
 # Time the slow and fast corners
