@@ -23,7 +23,7 @@ gate-netlist:
 gate-sim: gate-netlist $(GATE_LVT_MODELS)
 	@mkdir -p $(GATE_DIR)/put_get.cap
 	@echo "gate: top_put_get_s1 on the synthesized netlist"
-	$(SIM_RUN) $(GATE_SIM_FLAGS) -f dv/gate/files.f $(GATE_NETLIST) $(GATE_MODELS) \
+	$(SIM_RUN) $(GATE_SIM_FLAGS) +define+MR_GATE_LEVEL -f dv/gate/files.f $(GATE_NETLIST) $(GATE_MODELS) \
 	  --top tb_top --seed 1 +TEST=put_get +CAPTURE_CHECK +CAPTURE_DIR=$(GATE_DIR)/put_get.cap \
 	  > $(GATE_DIR)/put_get.log 2>&1 || { tail -30 $(GATE_DIR)/put_get.log; exit 1; }
 	@grep -q "TEST PASSED" $(GATE_DIR)/put_get.log || { tail -30 $(GATE_DIR)/put_get.log; echo "gate: put_get failed"; exit 1; }

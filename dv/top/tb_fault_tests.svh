@@ -61,8 +61,15 @@ logic [63:0] mon_w_strb[NODES];
 
 for (genvar n = 0; n < NODES; n++) begin : g_fault_mon
   assign mon_rst[n] = g_node[n].rst;
+`ifdef MR_GATE_LEVEL
+  // The netlist keeps no hierarchy, so the ACK monitor of the fault tests is
+  // left idle there. The fault tests do not run on the netlist.
+  assign mon_ack_valid[n] = 1'b0;
+  assign mon_ack_peer[n] = '0;
+`else
   assign mon_ack_valid[n] = g_node[n].u_dut.u_engine.g_lane[0].u_lane.u_tx_arb.ack_req_valid;
   assign mon_ack_peer[n] = g_node[n].u_dut.u_engine.g_lane[0].u_lane.u_tx_arb.ack_req_peer;
+`endif
   assign mon_tx_valid[n] = g_node[n].tx_tvalid;
   assign mon_tx_ready[n] = g_node[n].tx_tready;
   assign mon_tx_last[n] = g_node[n].tx_tlast;
