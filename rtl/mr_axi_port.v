@@ -271,6 +271,14 @@ module mr_axi_port #(
     if (w_take) begin
       w_data_reg <= s_wr_wdata[worder_client*DATA_W+:DATA_W];
       w_strb_reg <= s_wr_wstrb[worder_client*(DATA_W/8)+:DATA_W/8];
+    end
+  end
+
+  // Reset the last flag, because it is an output the memory sees
+  always @(posedge clk) begin
+    if (rst) begin
+      w_last_reg <= 1'b0;
+    end else if (w_take) begin
       w_last_reg <= s_wr_wlast[worder_client];
     end
   end

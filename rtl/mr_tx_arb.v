@@ -602,8 +602,16 @@ module mr_tx_arb #(
     if (load) begin
       out_data_reg <= beat_data;
       out_keep_reg <= last_beat ? last_keep : {(DATA_W / 8) {1'b1}};
-      out_last_reg <= last_beat;
       out_type_reg <= frame_type;
+    end
+  end
+
+  // Reset the last flag, because it is an output the MAC sees
+  always @(posedge clk) begin
+    if (rst) begin
+      out_last_reg <= 1'b0;
+    end else if (load) begin
+      out_last_reg <= last_beat;
     end
   end
 
