@@ -49,7 +49,7 @@ export PLACE_DENSITY ?= 0.60
 # the halos
 MR_MACRO_UNITS := mr_sq_fetch mr_commit mr_wqe_store mr_rx_parser \
   mr_reliability mr_resp_build mr_resp_land mr_tx_queues mr_tx_form \
-  mr_tx_build mr_payload_fetch mr_tx_out
+  mr_tx_build mr_payload_fetch mr_tx_out mr_atomic
 ifneq ($(filter $(DESIGN_NAME),$(MR_MACRO_UNITS)),)
 export CORE_UTILIZATION = 25
 endif

@@ -11,7 +11,8 @@ PNR_PACKER_UNITS := mr_tx_queues mr_tx_sched mr_tx_form mr_tx_build \
   mr_payload_fetch mr_tx_out
 PNR_UNITS ?= mr_wqe_decode mr_issue_window mr_axi_port mr_tx_arb mr_wqe_store \
   mr_sq_fetch mr_reliability mr_rx_parser mr_commit mr_regs \
-  mr_resp_land mr_responder mr_resp_build mr_rx_window $(PNR_PACKER_UNITS)
+  mr_resp_land mr_responder mr_resp_build mr_atomic mr_rx_window \
+  $(PNR_PACKER_UNITS)
 
 # Parameters that differ from a unit's defaults in the small build
 PNR_PARAMS_mr_tx_form := REC_W=59
