@@ -3,8 +3,10 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. A second review added six cases.
-Each finding below has its failing case, its severity, the fix that is now in
-the design and the test or run that covers it. A test name refers to
+Each finding of these two has its failing case, its severity, the fix that is
+now in the design and the test or run that covers it. A third review, of the
+TX arbiter, atomic execution and the RAM input registers, added four cases
+whose fixes are proposed and not yet in the design. A test name refers to
 ``dv/tests.list``. Where the feature comes in a later release, the row says
 so.
 
@@ -153,6 +155,75 @@ Second review
        specification. ``top_late_dup_put_s1`` and ``top_late_dup_wrap_s1``
        check that a late duplicate of a completed PUT is answered again and
        leaves a later frame of the same PSN slot intact.
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR21
+     - Slot 0 is a FADD with an unaligned RADDR (BAD_ALIGN), and slots 1 to
+       33 are FADDs, slots 1 and 33 to peer A and the rest to peer B. Slots 1
+       to 32 are dispatched and slot 33 waits. The CQE of slot 0 pulses
+       ``atomic_commit``, so slot 33 is dispatched while 32 atomics are
+       uncommitted, with the sequence number of slot 1 plus 32. At A the
+       memory model holds the B responses of an earlier frame from another
+       source, so the frame of slot 1 cannot complete. Slot 33 executes
+       meanwhile and overwrites the cache entry, and slot 1 gets a RESP
+       with zero and a CQE with RESULT 0.
+     - corruption
+     - Pulse ``atomic_commit`` only for atomics that were dispatched, and
+       not for a WQE reported with ``trk_done``.
+     - not yet covered
+   * - DR22
+     - An 81-beat REQ frame loads its last beat, and the arbiter takes
+       another 81-beat REQ frame for the boundary. The MAC holds ``tready``
+       low for one cycle on that last beat, and an ACK request arrives in
+       the cycle the MAC takes it, so R is 1. The ACK waits for the whole
+       second frame and leaves 82 cycles after the request, against a
+       bound of 5.
+     - ACK bound
+     - Choose the class in the cycle the MAC takes the last beat rather
+       than when it loads, so a request that arrives while the last beat
+       waits claims the boundary.
+     - not yet covered
+   * - DR23
+     - In the large build at node 0, sources 2 and 3 arrive on different
+       lanes. Both send a FADD of 1 to word W at once. Each lane's atomic
+       unit takes the lock in its own table, both read V and both write
+       V + 1, so both results are V and one add is lost.
+     - corruption
+     - One lock table shared by the atomic units of both lanes, granting
+       a hash to one unit at a time.
+     - Large build comes in a later release.
+   * - DR24
+     - An empty RAM-backed FIFO takes a push in cycle t and another in
+       t + 1, and the consumer is always ready. The first word goes to the
+       output queue. The FIFO is not empty in t + 1, and the push cannot
+       depend on the pop of that cycle, so the second word is written to
+       the RAM, fetched in t + 2 and loaded into the output register at the
+       end of t + 3. ``m_valid`` is low for two cycles while the FIFO holds
+       a word, against the stated rule.
+     - latency
+     - Push into the queue whenever the RAM holds no word, no fetch is in
+       flight and the queue has room, all taken from registered state.
+     - not yet covered
+
+These cases were also worked through and found sound: the late ACK fields
+(the IPv4 checksum is unchanged and the fields never go back while the peer
+is open), an ACK request for a peer whose ACK is already queued, two atomics
+on one word through the lock hash, a failed CAS, a duplicate answered from
+the cache after 32 later atomics or a new epoch, atomics against PUTs and
+GETs across a fence, a read and a write through ``IN_REG``, the WQE image
+read after the last block of its WQE is written, and the three-entry queue
+at one word a cycle.
 
 Protocol models
 ---------------
