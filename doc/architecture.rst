@@ -136,7 +136,8 @@ underflow.
 
 Atomics take a 16-bit sequence number in ring order (``m_app_aseq``). An
 atomic waits while 32 atomics are dispatched and not committed;
-``atomic_commit`` pulses once for each atomic CQE written.
+``atomic_commit`` pulses once for each CQE of an atomic that passed
+validation. A failed atomic was never dispatched and pulses nothing.
 
 Packer (``mr_packer``)
 ~~~~~~~~~~~~~~~~~~~~~~

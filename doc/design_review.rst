@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. A second review added six cases.
 Each finding of these two has its failing case, its severity, the fix that is
 now in the design and the test or run that covers it. A third review, of the
-TX arbiter, atomic execution and the RAM input registers, added four cases
-whose fixes are proposed and not yet in the design. A test name refers to
+TX arbiter, atomic execution and the RAM input registers, worked from the
+documents alone and added four cases. Checked against the design, three
+are not faults, and the fourth belongs to the large build. A test name refers to
 ``dv/tests.list``. Where the feature comes in a later release, the row says
 so.
 
@@ -179,9 +180,10 @@ Third review
        meanwhile and overwrites the cache entry, and slot 1 gets a RESP
        with zero and a CQE with RESULT 0.
      - corruption
-     - Pulse ``atomic_commit`` only for atomics that were dispatched, and
-       not for a WQE reported with ``trk_done``.
-     - not yet covered
+     - No fault in the design. Commit counts an atomic only when its WQE
+       passed validation, as the issue window does, so the CQE of slot 0
+       pulses nothing. The architecture guide now says so.
+     - not yet covered by a directed test
    * - DR22
      - An 81-beat REQ frame loads its last beat, and the arbiter takes
        another 81-beat REQ frame for the boundary. The MAC holds ``tready``
@@ -190,10 +192,10 @@ Third review
        second frame and leaves 82 cycles after the request, against a
        bound of 5.
      - ACK bound
-     - Choose the class in the cycle the MAC takes the last beat rather
-       than when it loads, so a request that arrives while the last beat
-       waits claims the boundary.
-     - not yet covered
+     - No fault in the design. A request claims the boundary in its own
+       cycle, before its header is built, so no lower class can load a
+       first beat in that cycle, as the architecture guide states.
+     - ``a_ack_wait`` in every test; not yet covered by a directed test
    * - DR23
      - In the large build at node 0, sources 2 and 3 arrive on different
        lanes. Both send a FADD of 1 to word W at once. Each lane's atomic
@@ -212,9 +214,11 @@ Third review
        end of t + 3. ``m_valid`` is low for two cycles while the FIFO holds
        a word, against the stated rule.
      - latency
-     - Push into the queue whenever the RAM holds no word, no fetch is in
-       flight and the queue has room, all taken from registered state.
-     - not yet covered
+     - No fault in the design. A word pushed while the RAM holds none and
+       no fetch is in flight goes to the output queue, so ``m_valid`` is
+       high whenever the FIFO holds a word.
+     - ``make formal`` (``mr_fifo_ram``, which proves ``m_valid`` equal to
+       a non-empty FIFO)
 
 These cases were also worked through and found sound: the late ACK fields
 (the IPv4 checksum is unchanged and the fields never go back while the peer
