@@ -6,4 +6,5 @@ ${MR_ROOT}/dv/top/mr_tb_pkg.sv
 ${MR_ROOT}/dv/top/mr_host_pkg.sv
 ${MR_ROOT}/dv/top/tb_axi_mem.sv
 ${MR_ROOT}/dv/top/tb_mac.sv
+${MR_ROOT}/dv/top/tb_node_chk.sv
 ${MR_ROOT}/dv/top/tb_top.sv
