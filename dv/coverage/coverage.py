@@ -306,8 +306,17 @@ def main():
                      merged], stdout=subprocess.DEVNULL)
 
     # Restrict to the RTL of the small build and apply exclusions
-    sources = {os.path.basename(f) for f in flatten(os.path.join(root, "rtl", "mr_small.f"), [])
-               if f.endswith(".v")}
+    source_paths = [f for f in flatten(os.path.join(root, "rtl", "mr_small.f"), [])
+                    if f.endswith(".v")]
+    sources = {os.path.basename(f) for f in source_paths}
+
+    # A file without procedural blocks holds only instances and continuous assignments, which
+    # carry no line or branch points, so it has no data even when it is reached
+    structural = set()
+    for path in source_paths:
+        text = re.sub(r"//.*", "", open(path).read())
+        if not re.search(r"\balways\b", text):
+            structural.add(os.path.basename(path))
     lines, branches = read_info(info, sources)
     exclusions = read_exclusions(os.path.join(here, "exclusions.txt"))
     used = set()
@@ -327,7 +336,7 @@ def main():
     report = []
     uncovered = []
     totals = [0, 0, 0, 0]
-    missing = sorted(sources - set(lines))
+    missing = sorted(sources - set(lines) - structural)
     for name in sorted(lines):
         line_hit = sum(1 for c in lines[name].values() if c)
         branch_hit = sum(1 for c in branches[name].values() if c)
@@ -353,6 +362,9 @@ def main():
     print("\n".join(report))
     print("coverage: %d exclusions, uncovered points in %s" % (
         len(exclusions), os.path.join(build_dir, "uncovered.txt")))
+    for name in sorted(structural - set(lines)):
+        print("coverage: %s has no coverage points (instances and continuous assignments only)"
+              % name)
 
     # Cover points of the test plan
     points = cover_points(merged)
