@@ -20,8 +20,9 @@ include dv/coverage/coverage.mk
 all: check
 
 # The test command. Its parts run side by side, each with its own jobs, and
-# every part runs to its end, so one failure does not hide another.
-CHECK_PARTS := lint elab test formal mutants coverage
+# every part runs to its end, so one failure does not hide another. Coverage
+# takes longest, so it starts first.
+CHECK_PARTS := coverage test mutants lint elab formal
 check:
 	@$(MAKE) --no-print-directory -k -j$(words $(CHECK_PARTS)) $(CHECK_PARTS)
 
