@@ -610,7 +610,8 @@ task automatic test_atomic_dup();
     string label = $sformatf("atomic_dup round %0d", r);
     $display("[%0t] %s", $time, label);
     // Count the posting processes down, because a wait on the forks would also wait on the
-    // completion services
+    // completion services. Poll the count each cycle, because Verilator cannot wait on a
+    // task's automatic variable.
     posting = NODES;
     for (int n = 0; n < NODES; n++) begin
       automatic int k = n;
@@ -621,7 +622,7 @@ task automatic test_atomic_dup();
         end
       join_none
     end
-    wait (posting == 0);
+    while (posting != 0) @(posedge clk);
     finish_atomic_episode(label);
   end
   wait_switch_quiet();
@@ -690,7 +691,7 @@ task automatic test_atomic_mix();
         end
       join_none
     end
-    wait (posting == 0);
+    while (posting != 0) @(posedge clk);
     finish_atomic_episode(label);
   end
   wait_switch_quiet();
