@@ -219,6 +219,59 @@ retired), head slot, record count, response records, response flag, epoch.
   after a fence never reads its payload before an earlier GET has landed in
   the same buffer.
 
+Retransmission and credit (ports fixed before the bodies are written):
+
+* ``s_sent_*`` from the TX arbiter: the MAC has taken the first beat of a
+  REQ frame (``s_sent_retx`` set for a frame sent again). A new frame moves
+  the peer's sent PSN to ``s_sent_psn`` + 1.
+* ``m_retx_*`` to the packer: send again the frame ``m_retx_psn`` of
+  ``m_retx_peer``, whose slots are ``m_retx_count`` slots from
+  ``m_retx_head_slot`` along the walk copy of the next-slot RAM.
+* ``mr_timer_wheel`` holds one deadline per peer in two levels of 64 slots,
+  the first of 16 cycles a slot and the second of 1,024. ``arm_*`` sets the
+  peer's deadline to ``cfg_rto`` cycles from now and replaces an earlier one,
+  ``disarm_*`` clears it (an arm of the same peer in that cycle wins). A
+  deadline is presented once on ``m_exp_*``, no earlier than ``cfg_rto`` and
+  no later than ``cfg_rto`` + 128 cycles after the arm while ``m_exp_ready``
+  is high. Each slot holds a bit per peer, a level-two slot moves its peers
+  into the first level when it comes round, and due peers wait in a pending
+  vector that is served one a cycle.
+
+  =================  ===  ============================================
+  Port               Dir  Meaning
+  =================  ===  ============================================
+  ``cfg_rto``        in   [23:0] timeout, cycles
+  ``arm_valid``      in   set the deadline of ``arm_peer``
+  ``arm_peer``       in   [PEER_W-1:0]
+  ``disarm_valid``   in   clear the deadline of ``disarm_peer``
+  ``disarm_peer``    in   [PEER_W-1:0]
+  ``m_exp_valid``    out  ``m_exp_peer``'s deadline has passed
+  ``m_exp_ready``    in   expiry taken
+  ``m_exp_peer``     out  [PEER_W-1:0]
+  ``wheel_idle``     out  no deadline armed or pending
+  =================  ===  ============================================
+
+* ``mr_rel_credit`` keeps the credit window of each peer (9 bits, 1 to 256)
+  on ``credit_window`` (peer p in bits ``[9p +: 9]``). ``peer_open_*`` sets
+  it to ``cfg_credit_max`` (0 acts as 1, above 256 as 256),
+  ``throttle_valid`` halves ``throttle_peer``'s window (at least 1), and a
+  tick every ``cfg_credit_period`` cycles grows by one every window whose
+  peer had no throttle since the previous tick, up to ``cfg_credit_max``.
+  ``mr_rel_ring`` closes ``rel_window_open[p]`` while next PSN − base PSN is
+  not below the window.
+
+  =====================  ===  ============================================
+  Port                   Dir  Meaning
+  =====================  ===  ============================================
+  ``cfg_credit_max``     in   [8:0]
+  ``cfg_credit_period``  in   [15:0] cycles a tick
+  ``peer_open_valid``    in   reset ``peer_open_index``'s window
+  ``peer_open_index``    in   [PEER_W-1:0]
+  ``throttle_valid``     in   an accepted frame with THROTTLE set
+  ``throttle_peer``      in   [PEER_W-1:0]
+  ``credit_window``      out  [9*NUM_PEERS-1:0]
+  =====================  ===  ============================================
+
 ``mr_reliability`` connects three modules:
 
 ===================  =========================================================

@@ -217,8 +217,8 @@ Index  Name                  Counts
 29     MEM_ERRORS            AXI4 responses other than OKAY
 =====  ====================  ======================================================
 
-Counters 17, 18, 19, 26 and 27 count events of features that are not
-built in this release and stay at zero.
+Counters 17, 18 and 19 count events of features that are not built in
+this release and stay at zero.
 
 Interrupt
 ~~~~~~~~~
@@ -401,7 +401,7 @@ Code  Name             Meaning
 0x08  OVER_MTU         validation check 9
 0x09  BAD_LKEY         local key check (later release)
 0x10  PEER_DOWN        the peer went DOWN before the request was answered
-0x11  RETRY_EXCEEDED   the retry limit was reached (later release)
+0x11  RETRY_EXCEEDED   the retry limit was reached
 0x12  REMOTE_ACCESS    the peer refused the request (later release)
 ====  ===============  ===========================================================
 
@@ -490,10 +490,11 @@ Dispatch and packing
 
 Each valid WQE is appended to a queue for its destination. Several requests
 for one destination are packed into one REQ frame, in ring order. At most 128
-requests wait in the queues of a port before they are formed into frames, and
-further WQEs wait in the ring until formation takes some. This keeps the
-requests of a later doorbell out of the frames of an earlier one, so that
-completions return in step with submission. A frame is
+requests wait in the queues of open destinations before they are formed into
+frames (see Dispatch bound below), and further WQEs wait in the ring until
+formation takes some. This keeps the requests of a later doorbell out of the
+frames of an earlier one, so that completions return in step with
+submission. A frame is
 formed for a destination when its queue holds 64 records or MTU bytes of
 padded data (or response data), when the oldest queued request has waited
 HOLD cycles, or when a fence is waiting. Destinations that are ready are
@@ -548,12 +549,79 @@ arithmetic, is dropped and counted (RX_BAD_ACK), and so is its SACK bitmap.
 When a frame retires, each of its WQEs is done. Done WQEs complete in ring
 order as described above.
 
-This release has no retransmission. It assumes a lossless network, and a
-lost frame leaves its WQEs without a CQE until the peer is put DOWN.
+Retransmission
+~~~~~~~~~~~~~~
 
-When retransmission is added, its deadlines, retransmissions and ACK
-processing will apply only to frames that have left TX. A frame held behind a
-fence has not been sent and can neither time out nor be acknowledged.
+A REQ frame is sent when the MAC takes its first beat. The sent PSN of a
+destination is one past the PSN of the last new REQ frame sent to it. Only
+frames below the sent PSN can be acknowledged, time out or be retransmitted.
+A frame held behind a fence has not been sent, so it never times out, is
+never retransmitted and uses up no retries. An ACK PSN outside the range
+from the oldest unretired PSN to the sent PSN is dropped with its SACK
+bitmap and counted in RX_BAD_ACK. A SACK bit for a PSN at or above the sent
+PSN is ignored, and the frame that carries it is counted once in
+RX_BAD_ACK. Its other bits and its ACK PSN still act.
+
+Each destination has one retransmit deadline, for its oldest unretired sent
+frame. The deadline is RTO cycles after it was last set. It is set when a
+frame is sent while no sent frame of the destination is unretired, when the
+oldest unretired frame retires and a later sent frame remains, and after
+each timeout. It is cleared when no sent frame remains unretired. The timer
+advances in steps of 16 cycles, so an expiry is seen no earlier than RTO
+cycles and no later than RTO + 128 cycles after the deadline was set. Each
+expiry is counted in TIMEOUTS.
+
+At an expiry the oldest unretired frame is sent again when it is open (a
+frame whose RESP has been received is landing and is not sent again). The
+frame keeps its PSN, its WQEs and its records. It is built again from the
+submission ring's WQEs, and PUT payload is read again from LADDR. The
+destination's retry count rises by one, and it returns to zero when the
+oldest unretired frame retires. When an expiry finds the retry count equal
+to RETRY_LIMIT, nothing is sent. The destination goes DOWN instead, each WQE
+of its open frames completes with RETRY_EXCEEDED in ring order, its queued
+WQEs complete with PEER_DOWN, and its answered frames finish normally.
+
+An ACK that passes the range check and has a non-zero SACK bitmap starts a
+fast retransmission. Every open frame below the sent PSN, from the ACK PSN
+up to the PSN of the highest set SACK bit, whose own bit is clear is sent
+again at once, the frame at the ACK PSN included. A destination starts at
+most one fast retransmission in any RTO cycles, and a fast retransmission
+does not change the retry count. Every retransmitted frame is counted in
+RETRANSMITS when it is sent.
+
+A retransmitted frame has priority over new REQ frames that the packer has
+not yet offered to TX, and comes after ACK and RESP frames. Up to four new
+REQ frames already offered to TX may leave before it. The payload buffer
+keeps room for one frame of the largest size for retransmission, which new
+REQ frames never use, so frames held behind a fence can never block a
+retransmission. RESP frames are built in a buffer of their own.
+
+Credit window
+~~~~~~~~~~~~~
+
+The responder sets THROTTLE in every frame it sends while its RX buffer
+holds more than RX_THROTTLE bytes. The requester keeps a credit window per
+destination, counted in frames. It is CREDIT_MAX (1 to 256; 0 acts as 1)
+when the destination goes UP. Every accepted frame from the destination
+with THROTTLE set halves it, rounding down, to no less than 1. A credit tick
+comes every CREDIT_PERIOD cycles, and at a tick the window of each
+destination that sent no THROTTLE bit since the tick before grows by one,
+up to CREDIT_MAX. Formation to a destination stops while the frames from its
+oldest unretired PSN to its last formed PSN fill its window, and resumes
+when retirement or regrowth makes room. A frame formed before a halving is
+still sent.
+
+Dispatch bound
+~~~~~~~~~~~~~~
+
+Requests wait unformed in the queue of their destination. Dispatch takes
+the next WQE in ring order while fewer than 128 requests wait unformed for
+destinations that are open (UP, with room in their credit window and below
+the 256-frame limit). Requests queued for a destination that is not open do
+not count, so a destination that stops taking frames never stops dispatch
+and formation for the others while ring slots remain. A destination's open
+state is sampled by a scan of one destination a cycle, so a change is
+counted within 32 cycles.
 
 Responder
 ~~~~~~~~~

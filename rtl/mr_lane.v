@@ -278,6 +278,19 @@ module mr_lane #(
   wire [      23:0] req_frame_psn;
   wire [       6:0] req_frame_records;
   wire [      12:0] req_frame_bytes;
+  wire              req_frame_retx;
+
+  // Retransmissions and sent frames
+  wire              retx_valid;
+  wire              retx_ready;
+  wire [       7:0] retx_peer;
+  wire [      23:0] retx_psn;
+  wire [SLOT_W-1:0] retx_head_slot;
+  wire [       6:0] retx_count;
+  wire              sent_valid;
+  wire [       7:0] sent_peer;
+  wire [      23:0] sent_psn;
+  wire              sent_retx;
   wire              req_body_valid;
   wire              req_body_ready;
   wire [DATA_W-1:0] req_body_data;
@@ -333,6 +346,12 @@ module mr_lane #(
       .credit_ret_valid(credit_ret_valid),
       .credit_ret_peer(credit_ret_peer),
       .credit_ret_records(credit_ret_records),
+      .s_retx_valid(retx_valid),
+      .s_retx_ready(retx_ready),
+      .s_retx_peer(retx_peer),
+      .s_retx_psn(retx_psn),
+      .s_retx_head_slot(retx_head_slot),
+      .s_retx_count(retx_count),
       .s_walk_valid(walk_req_valid),
       .s_walk_ready(walk_req_ready),
       .s_walk_slot(walk_req_slot),
@@ -367,6 +386,7 @@ module mr_lane #(
       .m_body_ready(req_body_ready),
       .m_body_data(req_body_data),
       .m_body_last(req_body_last),
+      .m_frame_retx(req_frame_retx),
       .peer_tx_busy(peer_tx_busy),
       .packer_idle(packer_idle),
       .cnt_mem_error(packer_mem_error)
@@ -801,6 +821,16 @@ module mr_lane #(
       .credit_ret_valid(credit_ret_valid),
       .credit_ret_peer(credit_ret_peer),
       .credit_ret_records(credit_ret_records),
+      .m_retx_valid(retx_valid),
+      .m_retx_ready(retx_ready),
+      .m_retx_peer(retx_peer),
+      .m_retx_psn(retx_psn),
+      .m_retx_head_slot(retx_head_slot),
+      .m_retx_count(retx_count),
+      .s_sent_valid(sent_valid),
+      .s_sent_peer(sent_peer),
+      .s_sent_psn(sent_psn),
+      .s_sent_retx(sent_retx),
       .s_ack_valid(ack_valid),
       .s_ack_ready(ack_ready),
       .s_ack_peer(ack_peer),
@@ -939,6 +969,11 @@ module mr_lane #(
       .s_req_body_ready(req_body_ready),
       .s_req_body_data(req_body_data),
       .s_req_body_last(req_body_last),
+      .s_req_retx(req_frame_retx),
+      .m_sent_valid(sent_valid),
+      .m_sent_peer(sent_peer),
+      .m_sent_psn(sent_psn),
+      .m_sent_retx(sent_retx),
       .m_axis_tx_tdata(m_axis_tx_tdata),
       .m_axis_tx_tkeep(m_axis_tx_tkeep),
       .m_axis_tx_tvalid(m_axis_tx_tvalid),

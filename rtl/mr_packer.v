@@ -55,6 +55,14 @@ module mr_packer #(
     input wire [          7:0] credit_ret_peer,
     input wire [          6:0] credit_ret_records,
 
+    // Frames to send again
+    input  wire              s_retx_valid,
+    output wire              s_retx_ready,
+    input  wire [       7:0] s_retx_peer,
+    input  wire [      23:0] s_retx_psn,
+    input  wire [SLOT_W-1:0] s_retx_head_slot,
+    input  wire [       6:0] s_retx_count,
+
     // Slot walks for reliability (second next-slot copy)
     input  wire              s_walk_valid,
     output wire              s_walk_ready,
@@ -96,6 +104,7 @@ module mr_packer #(
     input  wire              m_body_ready,
     output wire [DATA_W-1:0] m_body_data,
     output wire              m_body_last,
+    output wire              m_frame_retx,
 
     output wire [NUM_PEERS-1:0] peer_tx_busy,
     output wire                 packer_idle,
@@ -461,6 +470,10 @@ module mr_packer #(
       .table_empty(table_empty),
       .held_offer(held_offer)
   );
+
+  assign s_retx_ready = 1'b0;
+  assign m_frame_retx = 1'b0;
+  wire unused_retx = &{1'b0, s_retx_valid, s_retx_peer, s_retx_psn, s_retx_head_slot, s_retx_count};
 
   assign peer_tx_busy = nonempty | peer_frames_busy | {NUM_PEERS{append_busy}};
   assign packer_idle = !append_busy && !(|nonempty) && form_idle && table_empty && !build_busy &&

@@ -36,6 +36,20 @@ module mr_reliability #(
     output wire [          7:0] credit_ret_peer,
     output wire [          6:0] credit_ret_records,
 
+    // Frames to send again
+    output wire              m_retx_valid,
+    input  wire              m_retx_ready,
+    output wire [       7:0] m_retx_peer,
+    output wire [      23:0] m_retx_psn,
+    output wire [SLOT_W-1:0] m_retx_head_slot,
+    output wire [       6:0] m_retx_count,
+
+    // REQ frames whose first beat the MAC has taken
+    input wire        s_sent_valid,
+    input wire [ 7:0] s_sent_peer,
+    input wire [23:0] s_sent_psn,
+    input wire        s_sent_retx,
+
     // Acknowledgment fields of every accepted frame
     input  wire        s_ack_valid,
     output wire        s_ack_ready,
@@ -255,12 +269,18 @@ module mr_reliability #(
   assign hw_down_index  = 8'd0;
   assign cnt_retransmit = 1'b0;
   assign cnt_timeout    = 1'b0;
+  assign m_retx_valid   = 1'b0;
+  assign m_retx_peer    = 8'd0;
+  assign m_retx_psn     = 24'd0;
+  assign m_retx_head_slot = {SLOT_W{1'b0}};
+  assign m_retx_count   = 7'd0;
 
   // Inputs kept for the later release
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = &{1'b0, cfg_rto, cfg_retry_limit, cfg_credit_max, cfg_credit_period,
       s_ack_throttle, s_ack_nak, s_ack_peer, s_ack_nak_psn, peer_open_index, peer_down_index,
-      s_rchk_peer, land_done_peer};
+      s_rchk_peer, land_done_peer, m_retx_ready, s_sent_valid, s_sent_peer, s_sent_psn,
+      s_sent_retx};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

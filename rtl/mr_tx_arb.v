@@ -49,6 +49,13 @@ module mr_tx_arb #(
     output wire              s_req_body_ready,
     input  wire [DATA_W-1:0] s_req_body_data,
     input  wire              s_req_body_last,
+    input  wire              s_req_retx,
+
+    // REQ frames whose first beat the MAC has taken
+    output wire              m_sent_valid,
+    output wire [       7:0] m_sent_peer,
+    output wire [      23:0] m_sent_psn,
+    output wire              m_sent_retx,
 
     // MAC stream
     output wire [  DATA_W-1:0] m_axis_tx_tdata,
@@ -657,6 +664,12 @@ module mr_tx_arb #(
   // Leave body last flags and queue status to the assertions
   wire unused_status = &{1'b0, s_resp_body_last, s_req_body_last, s1_body_round[BEAT_LOG2-1:0],
       ack_q_s_ready, resp_q_s_ready, req_q_s_ready, ack_q_count, resp_q_count, req_q_count};
+
+  assign m_sent_valid = 1'b0;
+  assign m_sent_peer = 8'd0;
+  assign m_sent_psn = 24'd0;
+  assign m_sent_retx = 1'b0;
+  wire unused_retx = &{1'b0, s_req_retx};
 
   assign cnt_tx_req = cnt_req_reg;
   assign cnt_tx_resp = cnt_resp_reg;

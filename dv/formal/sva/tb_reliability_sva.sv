@@ -12,6 +12,16 @@ module tb_reliability_sva;
   logic rst = 1'b1;
   always #1 clk = ~clk;
 
+  logic                  m_retx_valid;
+  logic                  m_retx_ready = 1'b1;
+  logic [           7:0] m_retx_peer;
+  logic [          23:0] m_retx_psn;
+  logic [    SLOT_W-1:0] m_retx_head_slot;
+  logic [           6:0] m_retx_count;
+  logic                  s_sent_valid = 1'b0;
+  logic [           7:0] s_sent_peer = 8'd0;
+  logic [          23:0] s_sent_psn = 24'd0;
+  logic                  s_sent_retx = 1'b0;
   logic [          23:0] cfg_rto;
   logic [           3:0] cfg_retry_limit;
   logic [           8:0] cfg_credit_max;

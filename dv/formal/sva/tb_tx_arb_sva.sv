@@ -11,6 +11,11 @@ module tb_tx_arb_sva;
   logic rst = 1'b1;
   always #1 clk = ~clk;
 
+  logic                   s_req_retx = 1'b0;
+  logic                   m_sent_valid;
+  logic [            7:0] m_sent_peer;
+  logic [           23:0] m_sent_psn;
+  logic                   m_sent_retx;
   logic [            7:0] cfg_node_id;
   logic [           47:0] cfg_mac;
   logic [           31:0] cfg_ip;
