@@ -7,7 +7,10 @@ module mr_timer_wheel #(
     parameter integer LEVEL1_W = 6,
     parameter integer LEVEL2_W = 6,
     // First-level slots by which a second-level slot is moved down before its range starts
-    parameter integer LEAD_SLOTS = 4
+    parameter integer LEAD_SLOTS = 4,
+    // Time is one bit wider than the RTO, so the sign of a difference tells past from future.
+    // Only proofs narrow it, with RTOs below 2**(TIME_W-1).
+    parameter integer TIME_W = 25
 ) (
     input wire clk,
     input wire rst,
@@ -27,8 +30,6 @@ module mr_timer_wheel #(
     output wire wheel_idle
 );
 
-  // Time is one bit wider than the RTO, so the sign of a difference tells past from future
-  localparam integer TIME_W = 25;
   localparam integer LEVEL1_SLOTS = 1 << LEVEL1_W;
   localparam integer LEVEL2_SLOTS = 1 << LEVEL2_W;
   localparam integer LEVEL1_LSB = STEP_W;
@@ -57,7 +58,7 @@ module mr_timer_wheel #(
   end
 
   // Arm and disarm
-  wire [TIME_W-1:0] arm_deadline = time_reg + {1'b0, cfg_rto};
+  wire [TIME_W-1:0] arm_deadline = time_reg + {1'b0, cfg_rto[TIME_W-2:0]};
   wire arm_near = (cfg_rto[23:NEAR_LSB] == {(24 - NEAR_LSB) {1'b0}});
   wire [LEVEL1_W-1:0] arm_level1_index = arm_deadline[LEVEL1_LSB+:LEVEL1_W];
   wire [LEVEL2_W-1:0] arm_level2_index = arm_deadline[LEVEL2_LSB+:LEVEL2_W];

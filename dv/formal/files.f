@@ -11,6 +11,7 @@ ${MR_ROOT}/rtl/mr_rel_retire.v
 ${MR_ROOT}/rtl/mr_reliability.v
 ${MR_ROOT}/rtl/mr_tx_arb.v
 ${MR_ROOT}/rtl/mr_atomic.v
+${MR_ROOT}/rtl/mr_timer_wheel.v
 ${MR_ROOT}/dv/formal/mr_fifo_fv.sv
 ${MR_ROOT}/dv/formal/mr_issue_window_fv.sv
 ${MR_ROOT}/dv/formal/mr_commit_fv.sv
@@ -18,3 +19,4 @@ ${MR_ROOT}/dv/formal/mr_axi_port_fv.sv
 ${MR_ROOT}/dv/formal/mr_reliability_fv.sv
 ${MR_ROOT}/dv/formal/mr_tx_arb_fv.sv
 ${MR_ROOT}/dv/formal/mr_atomic_fv.sv
+${MR_ROOT}/dv/formal/mr_timer_wheel_fv.sv
