@@ -80,6 +80,7 @@ module mr_rel_credit #(
     end
   end
 
+  // Hold 1 until the peer opens
   always @(posedge clk) begin
     for (p = 0; p < NUM_PEERS; p = p + 1) begin
       if (rst) window_reg[p] <= WINDOW_MIN;
@@ -87,7 +88,8 @@ module mr_rel_credit #(
     end
   end
 
-  // A throttle stops its peer's growth at the next tick
+  // A throttle stops its peer's growth at the next tick. One in a tick cycle halves the
+  // window at that tick and leaves the next period quiet.
   always @(posedge clk) begin
     if (rst || tick_reg) begin
       quiet_reg <= {NUM_PEERS{1'b1}};
