@@ -57,11 +57,7 @@ module mr_timer_wheel #(
     else time_reg <= time_reg + 1'b1;
   end
 
-  // Arm and disarm
-  wire [TIME_W-1:0] arm_deadline = time_reg + {1'b0, cfg_rto[TIME_W-2:0]};
-  wire arm_near = (cfg_rto[23:NEAR_LSB] == {(24 - NEAR_LSB) {1'b0}});
-  wire [LEVEL1_W-1:0] arm_level1_index = arm_deadline[LEVEL1_LSB+:LEVEL1_W];
-  wire [LEVEL2_W-1:0] arm_level2_index = arm_deadline[LEVEL2_LSB+:LEVEL2_W];
+  // Arm and disarm cancel a pending expiry at once
   reg [NUM_PEERS-1:0] arm_onehot;
   reg [NUM_PEERS-1:0] disarm_onehot;
 
@@ -74,32 +70,61 @@ module mr_timer_wheel #(
 
   wire [NUM_PEERS-1:0] cancel_onehot = arm_onehot | disarm_onehot;
 
+  // Set the deadline a cycle after the arm, from registered inputs, so that the add starts
+  // at a register. The deadline is then one cycle later than the RTO.
+  reg arm_stage_valid_reg;
+  reg [PEER_W-1:0] arm_stage_peer_reg;
+  reg [23:0] arm_stage_rto_reg;
+  reg arm_stage_near_reg;
+  reg [NUM_PEERS-1:0] arm_stage_onehot;
+
+  always @(posedge clk) begin
+    if (rst) arm_stage_valid_reg <= 1'b0;
+    else arm_stage_valid_reg <= arm_valid;
+  end
+
+  always @(posedge clk) begin
+    arm_stage_peer_reg <= arm_peer;
+    arm_stage_rto_reg  <= cfg_rto;
+    arm_stage_near_reg <= (cfg_rto[23:NEAR_LSB] == {(24 - NEAR_LSB) {1'b0}});
+  end
+
+  always @(*) begin
+    for (p = 0; p < NUM_PEERS; p = p + 1) begin
+      arm_stage_onehot[p] = arm_stage_valid_reg && (arm_stage_peer_reg == p[PEER_W-1:0]);
+    end
+  end
+
+  wire [TIME_W-1:0] arm_deadline = time_reg + {1'b0, arm_stage_rto_reg[TIME_W-2:0]};
+  wire [LEVEL1_W-1:0] arm_level1_index = arm_deadline[LEVEL1_LSB+:LEVEL1_W];
+  wire [LEVEL2_W-1:0] arm_level2_index = arm_deadline[LEVEL2_LSB+:LEVEL2_W];
+
   // Check pipeline: pick, read, compare, place
-  reg  [NUM_PEERS-1:0] check_reg;
-  wire                 check_grant_valid;
-  wire [   PEER_W-1:0] check_grant_index;
+  reg [NUM_PEERS-1:0] check_reg;
+  wire check_grant_valid;
+  wire [PEER_W-1:0] check_grant_index;
   wire [NUM_PEERS-1:0] check_grant_onehot;
 
-  reg                  read_valid_reg;
-  reg  [   PEER_W-1:0] read_peer_reg;
-  reg                  compare_valid_reg;
-  reg  [   PEER_W-1:0] compare_peer_reg;
-  reg  [   TIME_W-1:0] compare_deadline_reg;
-  reg                  place_valid_reg;
-  reg  [   PEER_W-1:0] place_peer_reg;
-  reg                  place_due_reg;
-  reg                  place_near_reg;
-  reg  [ LEVEL1_W-1:0] place_level1_index_reg;
-  reg  [ LEVEL2_W-1:0] place_level2_index_reg;
+  reg read_valid_reg;
+  reg [PEER_W-1:0] read_peer_reg;
+  reg compare_valid_reg;
+  reg [PEER_W-1:0] compare_peer_reg;
+  reg [TIME_W-1:0] compare_deadline_reg;
+  reg place_valid_reg;
+  reg [PEER_W-1:0] place_peer_reg;
+  reg place_due_reg;
+  reg place_near_reg;
+  reg [LEVEL1_W-1:0] place_level1_index_reg;
+  reg [LEVEL2_W-1:0] place_level2_index_reg;
 
-  reg  [NUM_PEERS-1:0] armed_reg;
-  reg  [   TIME_W-1:0] deadline_reg                               [   0:NUM_PEERS-1];
-  reg  [NUM_PEERS-1:0] pending_reg;
+  reg [NUM_PEERS-1:0] armed_reg;
+  reg [TIME_W-1:0] deadline_reg[0:NUM_PEERS-1];
+  reg [NUM_PEERS-1:0] pending_reg;
 
   // Both levels are kept in flops, because every cycle reads and clears one slot while
   // the arm and the place stage each set a bit in any slot
-  reg  [NUM_PEERS-1:0] level1_reg                                 [0:LEVEL1_SLOTS-1];
-  reg  [NUM_PEERS-1:0] level2_reg                                 [0:LEVEL2_SLOTS-1];
+  reg [NUM_PEERS-1:0] level1_reg[0:LEVEL1_SLOTS-1];
+  reg [NUM_PEERS-1:0] level2_reg[0:LEVEL2_SLOTS-1];
 
   mr_rr_pick #(
       .N(NUM_PEERS),
@@ -114,16 +139,26 @@ module mr_timer_wheel #(
       .grant_onehot(check_grant_onehot)
   );
 
-  // Stop a check whose peer changes state after its read
-  wire place_live = place_valid_reg && !cancel_onehot[place_peer_reg];
+  // Stop a check whose peer changes state after its read. Peers are compared directly,
+  // because a decoded vector indexed by the stage's peer is too slow from the input ports.
+  function automatic changes(input [PEER_W-1:0] peer);
+    changes = (arm_valid && (arm_peer == peer)) || (disarm_valid && (disarm_peer == peer)) ||
+        (arm_stage_valid_reg && (arm_stage_peer_reg == peer));
+  endfunction
+
+  wire place_live = place_valid_reg && !changes(place_peer_reg);
   wire expire = place_live && place_due_reg;
   wire put_back = place_live && !place_due_reg;
   wire put_level1 = put_back && place_near_reg;
   wire put_level2 = put_back && !place_near_reg;
-  wire [NUM_PEERS-1:0] stop_onehot = cancel_onehot |
-      ({{(NUM_PEERS - 1) {1'b0}}, expire} << place_peer_reg);
-  wire read_live = read_valid_reg && armed_reg[read_peer_reg] && !stop_onehot[read_peer_reg];
-  wire compare_live = compare_valid_reg && !stop_onehot[compare_peer_reg];
+  wire [NUM_PEERS-1:0] place_onehot = {{(NUM_PEERS - 1) {1'b0}}, 1'b1} << place_peer_reg;
+  wire [NUM_PEERS-1:0] expire_onehot = expire ? place_onehot : {NUM_PEERS{1'b0}};
+  wire read_live = read_valid_reg && armed_reg[read_peer_reg] && !changes(
+      read_peer_reg
+  ) && !(expire && (place_peer_reg == read_peer_reg));
+  wire compare_live = compare_valid_reg && !changes(
+      compare_peer_reg
+  ) && !(expire && (place_peer_reg == compare_peer_reg));
 
   // Compare the deadline with the time
   wire [TIME_W-1:0] compare_diff = time_reg - compare_deadline_reg;
@@ -158,18 +193,18 @@ module mr_timer_wheel #(
     if (rst) begin
       armed_reg <= {NUM_PEERS{1'b0}};
     end else begin
-      armed_reg <= (armed_reg & ~stop_onehot) | arm_onehot;
+      // A disarm wins over the staged arm of the cycle before
+      armed_reg <= (armed_reg | arm_stage_onehot) & ~disarm_onehot & ~expire_onehot;
     end
   end
 
   always @(posedge clk) begin
     for (p = 0; p < NUM_PEERS; p = p + 1) begin
-      if (arm_onehot[p]) deadline_reg[p] <= arm_deadline;
+      if (arm_stage_onehot[p]) deadline_reg[p] <= arm_deadline;
     end
   end
 
   // Slots
-  wire [NUM_PEERS-1:0] place_onehot = {{(NUM_PEERS - 1) {1'b0}}, 1'b1} << place_peer_reg;
   reg [NUM_PEERS-1:0] level1_next[0:LEVEL1_SLOTS-1];
   reg [NUM_PEERS-1:0] level2_next[0:LEVEL2_SLOTS-1];
 
@@ -177,8 +212,8 @@ module mr_timer_wheel #(
     for (s = 0; s < LEVEL1_SLOTS; s = s + 1) begin
       level1_next[s] = level1_reg[s];
       if (step_edge && (level1_due_index == s[LEVEL1_W-1:0])) level1_next[s] = {NUM_PEERS{1'b0}};
-      if (arm_near && (arm_level1_index == s[LEVEL1_W-1:0]))
-        level1_next[s] = level1_next[s] | arm_onehot;
+      if (arm_stage_near_reg && (arm_level1_index == s[LEVEL1_W-1:0]))
+        level1_next[s] = level1_next[s] | arm_stage_onehot;
       if (put_level1 && (place_level1_index_reg == s[LEVEL1_W-1:0]))
         level1_next[s] = level1_next[s] | place_onehot;
     end
@@ -188,8 +223,8 @@ module mr_timer_wheel #(
     for (s = 0; s < LEVEL2_SLOTS; s = s + 1) begin
       level2_next[s] = level2_reg[s];
       if (level2_move && (level2_move_index == s[LEVEL2_W-1:0])) level2_next[s] = {NUM_PEERS{1'b0}};
-      if (!arm_near && (arm_level2_index == s[LEVEL2_W-1:0]))
-        level2_next[s] = level2_next[s] | arm_onehot;
+      if (!arm_stage_near_reg && (arm_level2_index == s[LEVEL2_W-1:0]))
+        level2_next[s] = level2_next[s] | arm_stage_onehot;
       if (put_level2 && (place_level2_index_reg == s[LEVEL2_W-1:0]))
         level2_next[s] = level2_next[s] | place_onehot;
     end
@@ -250,7 +285,7 @@ module mr_timer_wheel #(
       pending_reg <= {NUM_PEERS{1'b0}};
     end else begin
       pending_reg <= (pending_reg & ~cancel_onehot & ~(exp_free ? pending_grant_onehot : {NUM_PEERS{1'b0}})) |
-          (expire ? place_onehot : {NUM_PEERS{1'b0}});
+          expire_onehot;
     end
   end
 
@@ -268,6 +303,6 @@ module mr_timer_wheel #(
 
   assign m_exp_valid = exp_valid_reg;
   assign m_exp_peer  = exp_peer_reg;
-  assign wheel_idle  = !(|armed_reg) && !(|pending_reg) && !exp_valid_reg;
+  assign wheel_idle  = !(|armed_reg) && !arm_stage_valid_reg && !(|pending_reg) && !exp_valid_reg;
 
 endmodule
