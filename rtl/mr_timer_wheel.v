@@ -6,7 +6,9 @@ module mr_timer_wheel #(
     parameter integer STEP_W = 4,
     parameter integer LEVEL1_W = 6,
     parameter integer LEVEL2_W = 6,
-    // First-level slots by which a second-level slot is moved down before its range starts
+    // First-level slots by which a second-level slot is moved down before its range starts.
+    // Its peers reach the first level within NUM_PEERS + 4 cycles, which must not exceed
+    // LEAD_SLOTS + 1 steps.
     parameter integer LEAD_SLOTS = 4,
     // Time is one bit wider than the RTO, so the sign of a difference tells past from future.
     // Only proofs narrow it, with RTOs below 2**(TIME_W-1).
