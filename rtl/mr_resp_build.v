@@ -351,7 +351,8 @@ module mr_resp_build #(
       mr_ram_1r1w_be #(
           .WIDTH (DATA_W),
           .DEPTH (BUF_BEATS / NUM_BANKS),
-          .ADDR_W(BANK_W)
+          .ADDR_W(BANK_W),
+          .IN_REG(1)
       ) u_buf_ram (
           .clk(clk),
           .wr_en(bank_wr_en[g]),
@@ -368,9 +369,17 @@ module mr_resp_build #(
   // ------------------------------------------------------------------
   // Frame offer and body stream
   // ------------------------------------------------------------------
+  // The body of the frame at the head of the built queue is read from the
+  // cycle it is offered, before the offer is taken, because the banks return
+  // data two cycles after the read. Its beats wait in the body FIFO until
+  // the frame has been taken.
   reg body_active_reg;
+  reg frame_sent_reg;
   reg [BUF_BEAT_W-1:0] body_beat_reg;
   reg [6:0] body_left_reg;
+  reg rd_issued_reg;
+  reg rd_issued_last_reg;
+  reg [BANK_SEL_W-1:0] rd_issued_bank_reg;
   reg rd_pending_reg;
   reg rd_pending_last_reg;
   reg [BANK_SEL_W-1:0] rd_pending_bank_reg;
@@ -381,7 +390,8 @@ module mr_resp_build #(
   wire body_out_valid;
   wire [DATA_W:0] body_head;
 
-  assign m_frame_valid = blt_valid && !out_drop && fslot_ready[out_fslot] && !body_active_reg;
+  wire frame_ready = blt_valid && !out_drop && fslot_ready[out_fslot];
+  assign m_frame_valid = frame_ready && !frame_sent_reg;
   assign m_frame_peer = out_peer;
   assign m_frame_psn = out_psn;
   assign m_frame_records = out_records;
@@ -390,8 +400,16 @@ module mr_resp_build #(
   wire frame_taken = m_frame_valid && m_frame_ready;
   wire [6:0] out_beats = out_bytes[MR_FRAME_BYTES_W-1:BEAT_SHIFT] +
       {6'd0, out_bytes[BEAT_SHIFT-1:0] != 0};
-  wire       body_rd = body_active_reg && (body_left_reg != 7'd0) &&
-      ({1'b0, body_count} + {3'b000, rd_pending_reg} < 4'd4);
+
+  // Start the body of the offered frame, then read one beat a cycle while
+  // the FIFO has room for every beat in flight
+  wire body_start = frame_ready && !body_active_reg;
+  wire [BUF_BEAT_W-1:0] rd_beat = body_active_reg ? body_beat_reg :
+      out_start[BEAT_SHIFT+:BUF_BEAT_W];
+  wire [6:0] rd_left = body_active_reg ? body_left_reg : out_beats;
+  wire body_room = ({1'b0, body_count} + {3'b000, rd_issued_reg} + {3'b000, rd_pending_reg}) < 4'd4;
+  wire body_rd = (body_start || (body_active_reg && body_left_reg != 7'd0)) && body_room;
+  wire body_pop = m_body_ready && frame_sent_reg;
   wire body_done = m_body_valid && m_body_ready && m_body_last;
 
   assign frame_freed = body_done;
@@ -401,36 +419,43 @@ module mr_resp_build #(
                                         {BEAT_SHIFT{1'b0}}};
   generate
     for (g = 0; g < NUM_BANKS; g = g + 1) begin : g_bank_rd
-      assign bank_rd_en[g] = body_rd && (body_beat_reg[BANK_SEL_W-1:0] == g);
+      assign bank_rd_en[g] = body_rd && (rd_beat[BANK_SEL_W-1:0] == g);
     end
   endgenerate
-  assign bank_rd_addr = body_beat_reg[BUF_BEAT_W-1:BANK_SEL_W];
+  assign bank_rd_addr = rd_beat[BUF_BEAT_W-1:BANK_SEL_W];
 
   always @(posedge clk) begin
     if (rst) begin
       body_active_reg <= 1'b0;
+      frame_sent_reg <= 1'b0;
       body_left_reg <= 7'd0;
+      rd_issued_reg <= 1'b0;
+      rd_issued_last_reg <= 1'b0;
       rd_pending_reg <= 1'b0;
       rd_pending_last_reg <= 1'b0;
       drop_pulse_reg <= 1'b0;
     end else begin
-      rd_pending_reg <= body_rd;
-      rd_pending_last_reg <= body_rd && (body_left_reg == 7'd1);
+      rd_issued_reg <= body_rd;
+      rd_issued_last_reg <= body_rd && (rd_left == 7'd1);
+      rd_pending_reg <= rd_issued_reg;
+      rd_pending_last_reg <= rd_issued_last_reg;
       drop_pulse_reg <= drop_freed;
-      if (frame_taken) begin
+      if (body_start) begin
         body_active_reg <= 1'b1;
-        body_left_reg   <= out_beats;
+        body_left_reg   <= out_beats - {6'd0, body_rd};
       end else begin
         if (body_rd) body_left_reg <= body_left_reg - 7'd1;
         if (body_done) body_active_reg <= 1'b0;
       end
+      if (frame_taken) frame_sent_reg <= 1'b1;
+      else if (body_done) frame_sent_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (frame_taken) body_beat_reg <= out_start[BEAT_SHIFT+:BUF_BEAT_W];
-    else if (body_rd) body_beat_reg <= body_beat_reg + 1'b1;
-    rd_pending_bank_reg <= body_beat_reg[BANK_SEL_W-1:0];
+    if (body_start || body_rd) body_beat_reg <= rd_beat + {{(BUF_BEAT_W - 1) {1'b0}}, body_rd};
+    rd_issued_bank_reg  <= rd_beat[BANK_SEL_W-1:0];
+    rd_pending_bank_reg <= rd_issued_bank_reg;
   end
 
   mr_fifo #(
@@ -444,12 +469,12 @@ module mr_resp_build #(
       .s_ready(body_fifo_ready),
       .s_data({rd_pending_last_reg, bank_rd_data[rd_pending_bank_reg]}),
       .m_valid(body_out_valid),
-      .m_ready(m_body_ready),
+      .m_ready(body_pop),
       .m_data(body_head),
       .count(body_count)
   );
 
-  assign m_body_valid = body_out_valid;
+  assign m_body_valid = body_out_valid && frame_sent_reg;
   assign m_body_data  = body_head[DATA_W-1:0];
   assign m_body_last  = body_head[DATA_W];
 

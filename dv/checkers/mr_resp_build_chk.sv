@@ -16,7 +16,9 @@ module mr_resp_build_chk #(
     input logic              m_body_last,
     input logic              s_job_valid,
     input logic              s_job_ready,
-    input logic              s_job_dup
+    input logic              s_job_dup,
+    input logic              rd_pending_reg,
+    input logic              body_fifo_ready
 );
 
   // Handshake stability
@@ -31,6 +33,10 @@ module mr_resp_build_chk #(
       m_body_valid && !m_body_ready |=> m_body_valid && $stable(
       {m_body_data, m_body_last}
   ));
+
+  // A body beat read from the buffer always finds room in the body FIFO
+  a_body_room :
+  assert property (@(posedge clk) disable iff (rst) rd_pending_reg |-> body_fifo_ready);
 
   // An original job always finds room, because its records are within the credit
   a_job_room :

@@ -205,6 +205,8 @@ module tb_resp_build;
   int drops_seen = 0;
   bit stress = 1'b1;
   bit frame_hold = 1'b0;
+  bit body_hold = 1'b0;
+  int space_waits = 0;
   longint cycle = 0;
   int job_wait = 0;
   int records_received = 0;
@@ -391,11 +393,13 @@ module tb_resp_build;
   int got_records;
   int got_bytes;
   bit in_body = 1'b0;
+  bit body_streaming = 1'b0;
+  longint taken_cycle;
   byte got_body[$];
 
   always @(posedge clk) begin
     m_frame_ready <= !frame_hold && (!stress || $urandom_range(0, 2) != 0);
-    m_body_ready  <= !stress || $urandom_range(0, 3) != 0;
+    m_body_ready  <= !body_hold && (!stress || $urandom_range(0, 3) != 0);
   end
 
   always @(posedge clk) begin
@@ -403,6 +407,13 @@ module tb_resp_build;
       in_body = 1'b0;
     end else begin
       if (dut.drop_pulse_reg) drops_seen++;
+      if (!dut.u_setup.space_ok) space_waits++;
+      // With the MAC always ready, a body streams without a gap and starts
+      // at most three cycles after its frame is taken
+      if (!stress && in_body) begin
+        if (body_streaming) check(m_body_valid, "RESP body streams without a gap");
+        else if (cycle - taken_cycle > 3) check(m_body_valid, "RESP body starts in time");
+      end
       check(!cnt_mem_error, "no memory error counted");
       if (s_desc_valid && !s_desc_dup) check(s_desc_ready, "original descriptor always fits");
       if (s_job_valid && !s_job_dup) check(s_job_ready, "original job always taken");
@@ -414,12 +425,16 @@ module tb_resp_build;
         got_bytes = m_frame_bytes;
         got_body.delete();
         in_body = 1'b1;
+        body_streaming = 1'b0;
+        taken_cycle = cycle;
       end
       if (m_body_valid && m_body_ready) begin
         check(in_body, "body beat belongs to an offered frame");
         for (int k = 0; k < BEAT_BYTES; k++) got_body.push_back(m_body_data[k*8+:8]);
+        body_streaming = 1'b1;
         if (m_body_last) begin
           in_body = 1'b0;
+          body_streaming = 1'b0;
           decode_frame();
         end
       end
@@ -601,6 +616,32 @@ module tb_resp_build;
     frame_hold = 1'b0;
     wait_drained();
     $display("phase 3b done: %0d frames received", frames_received);
+
+    // MAC stalled for long stretches, so that the body FIFO and then the
+    // buffer fill while frames keep arriving
+    $display("phase 3c: MAC stalls with the buffer full");
+    begin
+      automatic int waits_before = space_waits;
+      fork
+        begin
+          for (int n = 0; n < 60; n++) send_original(peers[$urandom_range(0, 5)], 6);
+        end
+        begin
+          repeat (12) begin
+            body_hold = 1'b1;
+            repeat ($urandom_range(100, 400)) @(posedge clk);
+            body_hold = 1'b0;
+            repeat ($urandom_range(1, 20)) @(posedge clk);
+          end
+        end
+      join
+      body_hold = 1'b0;
+      wait_drained();
+      check(space_waits > waits_before, $sformatf(
+            "the setup waited for buffer space (%0d cycles)", space_waits - waits_before));
+      $display("  the setup waited %0d cycles for buffer space", space_waits - waits_before);
+    end
+    $display("phase 3c done: %0d frames received", frames_received);
 
     // Response rate of 64-byte GETs without backpressure
     $display("phase 4: 48 jobs of 8 unaligned 64-byte GETs, no backpressure");
