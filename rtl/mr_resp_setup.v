@@ -24,7 +24,7 @@ module mr_resp_setup #(
     input  wire [ 6:0] s_job_records,
     input  wire        s_job_dup,
 
-    // Descriptor store
+    // Descriptor store, data two cycles after the read (one from the pool)
     output wire              rec_rd,
     output wire              rec_rd_pool,
     output wire [PEER_W-1:0] rec_rd_peer,
@@ -239,9 +239,10 @@ module mr_resp_setup #(
       (blt_count < 5'd15);
   wire [POS_W-1:0] round_alloc = (alloc_pos_reg + 16'd63) & ~16'd63;
 
-  // Read the next descriptor while the current header is written
-  wire next_read = head_step && !last_rec;
-  wire rec_read = (set_state_reg == SET_READ) || next_read;
+  // Read the first descriptor as the frame starts, and each next one while the
+  // current one is latched, because the read takes two cycles
+  wire next_read = (set_state_reg == SET_LATCH) && !last_rec;
+  wire rec_read = start_ok || next_read;
 
   assign rec_rd = rec_read;
   assign rec_rd_pool = from_pool_reg;

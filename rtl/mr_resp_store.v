@@ -126,10 +126,13 @@ module mr_resp_store #(
   wire [PEER_W+CREDIT_W-1:0] orig_rd_addr;
   wire [DESC_W-1:0] orig_rd_data;
 
+  // Both ports are registered inside the RAM, so a record read returns two
+  // cycles after the request, one cycle later than a read of the pool
   mr_ram_1r1w #(
       .WIDTH (DESC_W),
       .DEPTH (NUM_PEERS * RESP_CREDIT),
-      .ADDR_W(PEER_W + CREDIT_W)
+      .ADDR_W(PEER_W + CREDIT_W),
+      .IN_REG(1)
   ) u_desc_ram (
       .clk(clk),
       .wr_en(orig_wr_reg),

@@ -6,7 +6,8 @@ module mr_resp_store_chk #(
     input logic                                         clk,
     input logic                                         rst,
     input logic [NUM_PEERS*($clog2(RESP_CREDIT)+1)-1:0] part_count_reg,
-    input logic [                                  6:0] pool_count_reg
+    input logic [                                  6:0] pool_count_reg,
+    input logic                                         rec_rd
 );
 
   localparam int PCNT_W = $clog2(RESP_CREDIT) + 1;
@@ -19,6 +20,11 @@ module mr_resp_store_chk #(
   end
   a_pool :
   assert property (@(posedge clk) disable iff (rst) pool_count_reg <= 7'd64);
+
+  // A record read returns in the second cycle, so the next read waits a
+  // cycle to keep its data in place until the setup takes it
+  a_record_read_spacing :
+  assert property (@(posedge clk) disable iff (rst) rec_rd |=> !rec_rd);
 
 endmodule
 
