@@ -113,6 +113,7 @@ module mr_resp_setup #(
   localparam [3:0] SET_HEAD = 4'd8;
   localparam [3:0] SET_JOB = 4'd9;
   localparam [3:0] SET_CACHE = 4'd10;
+  localparam [3:0] SET_JOB_WAIT = 4'd11;
 
   localparam [POS_W-1:0] BUF_BYTES_V = BUF_BYTES[POS_W-1:0];
   localparam [FSLOT_W:0] FSLOTS_V = FSLOTS[FSLOT_W:0];
@@ -160,7 +161,8 @@ module mr_resp_setup #(
   mr_ram_1r1w #(
       .WIDTH (JOB_W),
       .DEPTH (1 << JQ_W),
-      .ADDR_W(JQ_W)
+      .ADDR_W(JQ_W),
+      .IN_REG(1)
   ) u_job_ram (
       .clk(clk),
       .wr_en(jq_push),
@@ -177,7 +179,11 @@ module mr_resp_setup #(
   reg  [MR_REC_CNT_W-1:0] job_records;
   wire [      PEER_W-1:0] job_pidx = job_peer[PEER_W-1:0];
 
-  assign jq_rd = (set_state_reg == SET_IDLE) && jq_valid;
+  // The job RAM answers two cycles after the read, so the next job is read as
+  // the current one ends
+  wire                    job_end;
+
+  assign jq_rd = jq_valid && ((set_state_reg == SET_IDLE) || job_end);
 
   always @(posedge clk) begin
     if (set_state_reg == SET_JOB) {job_peer, job_psn, job_records} <= jq_rd_data[JOB_W-1:1];
@@ -234,6 +240,7 @@ module mr_resp_setup #(
   wire last_rec = (rec_left_reg == 7'd1);
   wire frame_push = head_step && last_rec;
   wire drop_push = (set_state_reg == SET_DROP) && blt_ready;
+  assign job_end = frame_push || drop_push;
   wire                     start_ok = (set_state_reg == SET_START) &&
       (fslots_used_reg != FSLOTS_V) &&
       (blt_count < 5'd15);
@@ -265,7 +272,10 @@ module mr_resp_setup #(
     end else begin
       case (set_state_reg)
         SET_IDLE: begin
-          if (jq_valid) set_state_reg <= SET_JOB;
+          if (jq_valid) set_state_reg <= SET_JOB_WAIT;
+        end
+        SET_JOB_WAIT: begin
+          set_state_reg <= SET_JOB;
         end
         SET_JOB: begin
           from_pool_reg  <= jq_rd_data[0];
@@ -290,7 +300,7 @@ module mr_resp_setup #(
         SET_DROP: begin
           if (drop_push) begin
             dup_base_reg  <= dup_base_reg + {{(DIDX_W - MR_REC_CNT_W) {1'b0}}, job_records};
-            set_state_reg <= SET_IDLE;
+            set_state_reg <= jq_valid ? SET_JOB_WAIT : SET_IDLE;
           end
         end
         SET_START: begin
@@ -326,7 +336,7 @@ module mr_resp_setup #(
               if (from_pool_reg) begin
                 dup_base_reg <= dup_base_reg + {{(DIDX_W - MR_REC_CNT_W) {1'b0}}, job_records};
               end
-              set_state_reg <= SET_IDLE;
+              set_state_reg <= jq_valid ? SET_JOB_WAIT : SET_IDLE;
             end else begin
               set_state_reg <= SET_LATCH;
             end
