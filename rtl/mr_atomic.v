@@ -52,7 +52,7 @@ module mr_atomic #(
     input  wire [         7:0] m_wr_bid,
     input  wire [         1:0] m_wr_bresp,
 
-    // Replay cache read port, data in the next cycle
+    // Replay cache read port, data two cycles after the read
     input  wire              cache_rd_en,
     input  wire [PEER_W-1:0] cache_rd_peer,
     input  wire [       4:0] cache_rd_index,
@@ -401,10 +401,13 @@ module mr_atomic #(
   // ------------------------------------------------------------------
   wire [CACHE_W-1:0] cache_rd_data;
 
+  // Both ports are registered inside the RAM, so a result written as its
+  // context finishes is seen by any read issued from the next cycle on
   mr_ram_1r1w #(
       .WIDTH (CACHE_W),
       .DEPTH (1 << CACHE_ADDR_W),
-      .ADDR_W(CACHE_ADDR_W)
+      .ADDR_W(CACHE_ADDR_W),
+      .IN_REG(1)
   ) u_cache (
       .clk(clk),
       .wr_en(finish),

@@ -37,7 +37,7 @@ module mr_resp_setup #(
     output wire              drop_skip,
     output wire [  POOL_W:0] drop_count,
 
-    // Replay cache of atomic results, data in the next cycle
+    // Replay cache of atomic results, data two cycles after the read
     output wire              cache_rd_en,
     output wire [PEER_W-1:0] cache_rd_peer,
     output wire [       4:0] cache_rd_index,
@@ -114,6 +114,7 @@ module mr_resp_setup #(
   localparam [3:0] SET_JOB = 4'd9;
   localparam [3:0] SET_CACHE = 4'd10;
   localparam [3:0] SET_JOB_WAIT = 4'd11;
+  localparam [3:0] SET_VALUE = 4'd12;
 
   localparam [POS_W-1:0] BUF_BYTES_V = BUF_BYTES[POS_W-1:0];
   localparam [FSLOT_W:0] FSLOTS_V = FSLOTS[FSLOT_W:0];
@@ -319,6 +320,9 @@ module mr_resp_setup #(
           else set_state_reg <= (rd_length[3:0] != 4'd0) ? SET_PAD : SET_HEAD;
         end
         SET_CACHE: begin
+          set_state_reg <= SET_VALUE;
+        end
+        SET_VALUE: begin
           set_state_reg <= SET_PAD;
         end
         SET_PAD: begin
@@ -382,7 +386,7 @@ module mr_resp_setup #(
   assign cache_rd_index = rd_aseq_index;
 
   always @(posedge clk) begin
-    if (set_state_reg == SET_CACHE) begin
+    if (set_state_reg == SET_VALUE) begin
       atom_value_reg <= (cache_rd_aseq == cur_aseq) ? cache_rd_value : 64'd0;
     end
   end

@@ -284,9 +284,10 @@ module tb_atomic;
     end
   end
 
-  // One cache read a cycle, data in the next
+  // One cache read a cycle, data two cycles later
   Atomic cache_q[$];
   Atomic cache_wait;
+  Atomic cache_flight;
   Atomic cache_sent;
   Atomic history[SOURCES][32];
   int dup_answers = 0;
@@ -295,6 +296,7 @@ module tb_atomic;
     if (rst) begin
       cache_rd_en <= 1'b0;
       cache_wait = null;
+      cache_flight = null;
       cache_sent = null;
       cache_q.delete();
     end else begin
@@ -323,7 +325,8 @@ module tb_atomic;
         cache_checked++;
         history[cache_wait.src][cache_wait.aseq[4:0]] = cache_wait;
       end
-      cache_wait = cache_sent;
+      cache_wait = cache_flight;
+      cache_flight = cache_sent;
       cache_sent = null;
       while (done_q.size() != 0) begin
         automatic Frame f = done_q.pop_front();

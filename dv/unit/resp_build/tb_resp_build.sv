@@ -145,10 +145,18 @@ module tb_resp_build;
     return {h, l};
   endfunction
 
+  // Data two cycles after the read, held until the next one, as the atomic unit does
+  logic       cache_rd_en_reg;
+  logic [4:0] cache_rd_peer_reg;
+  logic [4:0] cache_rd_index_reg;
+
   always @(posedge clk) begin
-    if (cache_rd_en) begin
-      cache_rd_aseq  <= cache_aseq(int'(cache_rd_peer), int'(cache_rd_index));
-      cache_rd_value <= cache_value(int'(cache_rd_peer), int'(cache_rd_index));
+    cache_rd_en_reg <= cache_rd_en;
+    cache_rd_peer_reg <= cache_rd_peer;
+    cache_rd_index_reg <= cache_rd_index;
+    if (cache_rd_en_reg) begin
+      cache_rd_aseq  <= cache_aseq(int'(cache_rd_peer_reg), int'(cache_rd_index_reg));
+      cache_rd_value <= cache_value(int'(cache_rd_peer_reg), int'(cache_rd_index_reg));
     end
   end
 
