@@ -475,9 +475,19 @@ module mr_regs #(
   wire wr_leave = wr_state_apply && (wr_cur_state == MR_PEER_DOWN) &&
       ((wr_req_state == MR_PEER_UP) || (wr_req_state == MR_PEER_DISABLED));
 
+  // Register the busy bits as they arrive from the lanes, so that no lane
+  // register reaches the peer state through the scan mux. A request to leave
+  // DOWN then completes a cycle after its peer falls quiet.
+  reg [NUM_PEERS-1:0] peer_busy_reg;
+
+  always @(posedge clk) begin
+    if (rst) peer_busy_reg <= {NUM_PEERS{1'b1}};
+    else peer_busy_reg <= peer_busy;
+  end
+
   // Complete one pending request a cycle, found by a rotating scan
   wire scan_fire = !hw_down_hit && !wr_open && !wr_down && !wr_leave &&
-      peer_pending_reg[scan_reg] && !peer_busy[scan_reg];
+      peer_pending_reg[scan_reg] && !peer_busy_reg[scan_reg];
 
   always @(posedge clk) begin
     if (rst) begin

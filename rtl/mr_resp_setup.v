@@ -478,14 +478,25 @@ module mr_resp_setup #(
   assign m_blt_dup = blt_head[MR_REC_CNT_W];
   assign m_blt_free = blt_head[MR_REC_CNT_W-1:0];
 
-  // Busy and idle
+  // Busy and idle. The busy vector is registered because the register file
+  // reads it in another unit, and the peer decoder has a high fan-out. It
+  // follows the job a cycle late, while the stored descriptors of the job
+  // keep its peer busy in the store.
   reg [NUM_PEERS-1:0] busy;
+  reg [NUM_PEERS-1:0] busy_reg;
+
   always @(*) begin
     for (n = 0; n < NUM_PEERS; n = n + 1) begin
       busy[n] = (set_state_reg != SET_IDLE) && job_pidx == n[PEER_W-1:0];
     end
   end
-  assign peer_setup_busy = busy;
+
+  always @(posedge clk) begin
+    if (rst) busy_reg <= {NUM_PEERS{1'b0}};
+    else busy_reg <= busy;
+  end
+
+  assign peer_setup_busy = busy_reg;
   assign setup_idle = !jq_valid && (set_state_reg == SET_IDLE) && !m_blt_valid;
 
   // Fields this release does not use
