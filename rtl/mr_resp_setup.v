@@ -24,7 +24,7 @@ module mr_resp_setup #(
     input  wire [ 6:0] s_job_records,
     input  wire        s_job_dup,
 
-    // Descriptor store
+    // Descriptor store, data two cycles after the read (one from the pool)
     output wire              rec_rd,
     output wire              rec_rd_pool,
     output wire [PEER_W-1:0] rec_rd_peer,
@@ -37,7 +37,7 @@ module mr_resp_setup #(
     output wire              drop_skip,
     output wire [  POOL_W:0] drop_count,
 
-    // Replay cache of atomic results, data in the next cycle
+    // Replay cache of atomic results, data two cycles after the read
     output wire              cache_rd_en,
     output wire [PEER_W-1:0] cache_rd_peer,
     output wire [       4:0] cache_rd_index,
@@ -113,6 +113,8 @@ module mr_resp_setup #(
   localparam [3:0] SET_HEAD = 4'd8;
   localparam [3:0] SET_JOB = 4'd9;
   localparam [3:0] SET_CACHE = 4'd10;
+  localparam [3:0] SET_JOB_WAIT = 4'd11;
+  localparam [3:0] SET_VALUE = 4'd12;
 
   localparam [POS_W-1:0] BUF_BYTES_V = BUF_BYTES[POS_W-1:0];
   localparam [FSLOT_W:0] FSLOTS_V = FSLOTS[FSLOT_W:0];
@@ -160,7 +162,8 @@ module mr_resp_setup #(
   mr_ram_1r1w #(
       .WIDTH (JOB_W),
       .DEPTH (1 << JQ_W),
-      .ADDR_W(JQ_W)
+      .ADDR_W(JQ_W),
+      .IN_REG(1)
   ) u_job_ram (
       .clk(clk),
       .wr_en(jq_push),
@@ -177,7 +180,11 @@ module mr_resp_setup #(
   reg  [MR_REC_CNT_W-1:0] job_records;
   wire [      PEER_W-1:0] job_pidx = job_peer[PEER_W-1:0];
 
-  assign jq_rd = (set_state_reg == SET_IDLE) && jq_valid;
+  // The job RAM answers two cycles after the read, so the next job is read as
+  // the current one ends
+  wire                    job_end;
+
+  assign jq_rd = jq_valid && ((set_state_reg == SET_IDLE) || job_end);
 
   always @(posedge clk) begin
     if (set_state_reg == SET_JOB) {job_peer, job_psn, job_records} <= jq_rd_data[JOB_W-1:1];
@@ -234,14 +241,16 @@ module mr_resp_setup #(
   wire last_rec = (rec_left_reg == 7'd1);
   wire frame_push = head_step && last_rec;
   wire drop_push = (set_state_reg == SET_DROP) && blt_ready;
+  assign job_end = frame_push || drop_push;
   wire                     start_ok = (set_state_reg == SET_START) &&
       (fslots_used_reg != FSLOTS_V) &&
       (blt_count < 5'd15);
   wire [POS_W-1:0] round_alloc = (alloc_pos_reg + 16'd63) & ~16'd63;
 
-  // Read the next descriptor while the current header is written
-  wire next_read = head_step && !last_rec;
-  wire rec_read = (set_state_reg == SET_READ) || next_read;
+  // Read the first descriptor as the frame starts, and each next one while the
+  // current one is latched, because the read takes two cycles
+  wire next_read = (set_state_reg == SET_LATCH) && !last_rec;
+  wire rec_read = start_ok || next_read;
 
   assign rec_rd = rec_read;
   assign rec_rd_pool = from_pool_reg;
@@ -264,7 +273,10 @@ module mr_resp_setup #(
     end else begin
       case (set_state_reg)
         SET_IDLE: begin
-          if (jq_valid) set_state_reg <= SET_JOB;
+          if (jq_valid) set_state_reg <= SET_JOB_WAIT;
+        end
+        SET_JOB_WAIT: begin
+          set_state_reg <= SET_JOB;
         end
         SET_JOB: begin
           from_pool_reg  <= jq_rd_data[0];
@@ -289,7 +301,7 @@ module mr_resp_setup #(
         SET_DROP: begin
           if (drop_push) begin
             dup_base_reg  <= dup_base_reg + {{(DIDX_W - MR_REC_CNT_W) {1'b0}}, job_records};
-            set_state_reg <= SET_IDLE;
+            set_state_reg <= jq_valid ? SET_JOB_WAIT : SET_IDLE;
           end
         end
         SET_START: begin
@@ -308,6 +320,9 @@ module mr_resp_setup #(
           else set_state_reg <= (rd_length[3:0] != 4'd0) ? SET_PAD : SET_HEAD;
         end
         SET_CACHE: begin
+          set_state_reg <= SET_VALUE;
+        end
+        SET_VALUE: begin
           set_state_reg <= SET_PAD;
         end
         SET_PAD: begin
@@ -325,7 +340,7 @@ module mr_resp_setup #(
               if (from_pool_reg) begin
                 dup_base_reg <= dup_base_reg + {{(DIDX_W - MR_REC_CNT_W) {1'b0}}, job_records};
               end
-              set_state_reg <= SET_IDLE;
+              set_state_reg <= jq_valid ? SET_JOB_WAIT : SET_IDLE;
             end else begin
               set_state_reg <= SET_LATCH;
             end
@@ -371,7 +386,7 @@ module mr_resp_setup #(
   assign cache_rd_index = rd_aseq_index;
 
   always @(posedge clk) begin
-    if (set_state_reg == SET_CACHE) begin
+    if (set_state_reg == SET_VALUE) begin
       atom_value_reg <= (cache_rd_aseq == cur_aseq) ? cache_rd_value : 64'd0;
     end
   end
@@ -463,14 +478,25 @@ module mr_resp_setup #(
   assign m_blt_dup = blt_head[MR_REC_CNT_W];
   assign m_blt_free = blt_head[MR_REC_CNT_W-1:0];
 
-  // Busy and idle
+  // Busy and idle. The busy vector is registered because the register file
+  // reads it in another unit, and the peer decoder has a high fan-out. It
+  // follows the job a cycle late, while the stored descriptors of the job
+  // keep its peer busy in the store.
   reg [NUM_PEERS-1:0] busy;
+  reg [NUM_PEERS-1:0] busy_reg;
+
   always @(*) begin
     for (n = 0; n < NUM_PEERS; n = n + 1) begin
       busy[n] = (set_state_reg != SET_IDLE) && job_pidx == n[PEER_W-1:0];
     end
   end
-  assign peer_setup_busy = busy;
+
+  always @(posedge clk) begin
+    if (rst) busy_reg <= {NUM_PEERS{1'b0}};
+    else busy_reg <= busy;
+  end
+
+  assign peer_setup_busy = busy_reg;
   assign setup_idle = !jq_valid && (set_state_reg == SET_IDLE) && !m_blt_valid;
 
   // Fields this release does not use
