@@ -52,10 +52,10 @@ module mr_tx_arb #(
     input  wire              s_req_retx,
 
     // REQ frames whose first beat the MAC has taken
-    output wire              m_sent_valid,
-    output wire [       7:0] m_sent_peer,
-    output wire [      23:0] m_sent_psn,
-    output wire              m_sent_retx,
+    output wire        m_sent_valid,
+    output wire [ 7:0] m_sent_peer,
+    output wire [23:0] m_sent_psn,
+    output wire        m_sent_retx,
 
     // MAC stream
     output wire [  DATA_W-1:0] m_axis_tx_tdata,
@@ -101,7 +101,7 @@ module mr_tx_arb #(
 
   // Size one header entry. THROTTLE and the ACK fields are not stored but
   // filled in as the first beat loads, so that they are as current as possible.
-  localparam integer ENTRY_W = 2 + 8 + 8 + MR_PSN_W + MR_REC_CNT_W + 16 + 16 + 48 + 32 +
+  localparam integer ENTRY_W = 2 + 1 + 8 + 8 + MR_PSN_W + MR_REC_CNT_W + 16 + 16 + 48 + 32 +
       BEATS_W + BEATS_W + BEAT_LOG2 + 1 + 16;
 
   // Count the headers of each class in build or queued
@@ -127,6 +127,7 @@ module mr_tx_arb #(
   reg  [        MR_PSN_W-1:0] sel_psn;
   reg  [    MR_REC_CNT_W-1:0] sel_records;
   reg  [MR_FRAME_BYTES_W-1:0] sel_bytes;
+  reg                         sel_retx;
 
   assign s_resp_ready = resp_room && !choose_ack;
   assign s_req_ready  = req_room && !choose_ack && !(s_resp_valid && resp_room);
@@ -153,18 +154,21 @@ module mr_tx_arb #(
       sel_psn = {MR_PSN_W{1'b0}};
       sel_records = {MR_REC_CNT_W{1'b0}};
       sel_bytes = {MR_FRAME_BYTES_W{1'b0}};
+      sel_retx = 1'b0;
     end else if (s_resp_valid && resp_room) begin
       sel_type = TYPE_RESP;
       sel_peer = s_resp_peer;
       sel_psn = s_resp_psn;
       sel_records = s_resp_records;
       sel_bytes = s_resp_bytes;
+      sel_retx = 1'b0;
     end else begin
       sel_type = TYPE_REQ;
       sel_peer = s_req_peer;
       sel_psn = s_req_psn;
       sel_records = s_req_records;
       sel_bytes = s_req_bytes;
+      sel_retx = s_req_retx;
     end
   end
 
@@ -201,6 +205,7 @@ module mr_tx_arb #(
   reg [        MR_PSN_W-1:0] s1_psn_reg;
   reg [    MR_REC_CNT_W-1:0] s1_records_reg;
   reg [MR_FRAME_BYTES_W-1:0] s1_bytes_reg;
+  reg                        s1_retx_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -218,6 +223,7 @@ module mr_tx_arb #(
       s1_psn_reg <= sel_psn;
       s1_records_reg <= sel_records;
       s1_bytes_reg <= sel_bytes;
+      s1_retx_reg <= sel_retx;
     end
   end
 
@@ -254,6 +260,7 @@ module mr_tx_arb #(
   reg  [       BEATS_W-1:0] s2_body_beats_reg;
   reg  [     BEAT_LOG2-1:0] s2_last_bytes_m1_reg;
   reg                       s2_single_reg;
+  reg                       s2_retx_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -265,6 +272,7 @@ module mr_tx_arb #(
 
   always @(posedge clk) begin
     s2_type_reg <= s1_type_reg;
+    s2_retx_reg <= s1_retx_reg;
     s2_peer_reg <= s1_peer_reg;
     s2_epoch_reg <= peer_epoch[s1_peer_index*8+:8];
     s2_psn_reg <= s1_psn_reg;
@@ -290,6 +298,7 @@ module mr_tx_arb #(
   // Pack the header fields
   wire [ENTRY_W-1:0] fld_in = {
     s2_type_reg,
+    s2_retx_reg,
     s2_peer_reg,
     s2_epoch_reg,
     s2_psn_reg,
@@ -411,6 +420,7 @@ module mr_tx_arb #(
   // Unpack the next frame
   wire [            15:0] h_csum;
   wire [             1:0] h_type;
+  wire                    h_retx;
   wire [             7:0] h_epoch;
   wire [    MR_PSN_W-1:0] h_psn;
   wire [MR_REC_CNT_W-1:0] h_records;
@@ -423,8 +433,8 @@ module mr_tx_arb #(
   wire [   BEAT_LOG2-1:0] h_last_bytes_m1;
   wire                    h_single;
 
-  assign {h_type, h_peer, h_epoch, h_psn, h_records, h_ip_length, h_udp_length, h_mac, h_ip,
-          h_beats_m1, h_body_beats, h_last_bytes_m1, h_single, h_csum} = next_entry;
+  assign {h_type, h_retx, h_peer, h_epoch, h_psn, h_records, h_ip_length, h_udp_length, h_mac,
+          h_ip, h_beats_m1, h_body_beats, h_last_bytes_m1, h_single, h_csum} = next_entry;
 
   // Read the receive window for the header in build, or else for the next
   // frame's peer, so that queued headers pick up newer ACK state
@@ -518,6 +528,10 @@ module mr_tx_arb #(
   reg [DATA_W/8-1:0] out_keep_reg;
   reg out_last_reg;
   reg [1:0] out_type_reg;
+  reg out_first_reg;
+  reg out_retx_reg;
+  reg [7:0] out_peer_reg;
+  reg [MR_PSN_W-1:0] out_psn_reg;
   reg [DATA_W-1:0] beat_data;
   reg [DATA_W/8-1:0] last_keep;
 
@@ -607,9 +621,15 @@ module mr_tx_arb #(
 
   always @(posedge clk) begin
     if (load) begin
-      out_data_reg <= beat_data;
-      out_keep_reg <= last_beat ? last_keep : {(DATA_W / 8) {1'b1}};
-      out_type_reg <= frame_type;
+      out_data_reg  <= beat_data;
+      out_keep_reg  <= last_beat ? last_keep : {(DATA_W / 8) {1'b1}};
+      out_type_reg  <= frame_type;
+      out_first_reg <= first_beat;
+    end
+    if (take_head) begin
+      out_retx_reg <= h_retx;
+      out_peer_reg <= h_peer;
+      out_psn_reg  <= h_psn;
     end
   end
 
@@ -665,11 +685,13 @@ module mr_tx_arb #(
   wire unused_status = &{1'b0, s_resp_body_last, s_req_body_last, s1_body_round[BEAT_LOG2-1:0],
       ack_q_s_ready, resp_q_s_ready, req_q_s_ready, ack_q_count, resp_q_count, req_q_count};
 
-  assign m_sent_valid = 1'b0;
-  assign m_sent_peer = 8'd0;
-  assign m_sent_psn = 24'd0;
-  assign m_sent_retx = 1'b0;
-  wire unused_retx = &{1'b0, s_req_retx};
+  // Report the first beat of a REQ frame as the MAC takes it. The beat is
+  // held in the output register, so the report follows tready directly.
+  assign m_sent_valid = out_valid_reg && m_axis_tx_tready && out_first_reg &&
+      (out_type_reg == TYPE_REQ) && !rst;
+  assign m_sent_peer = out_peer_reg;
+  assign m_sent_psn = out_psn_reg;
+  assign m_sent_retx = out_retx_reg;
 
   assign cnt_tx_req = cnt_req_reg;
   assign cnt_tx_resp = cnt_resp_reg;

@@ -27,6 +27,11 @@ module mr_tx_arb_chk #(
     input logic                s_req_body_ready,
     input logic [  DATA_W-1:0] s_req_body_data,
     input logic                s_req_body_last,
+    input logic                s_req_retx,
+    input logic                m_sent_valid,
+    input logic [         7:0] m_sent_peer,
+    input logic [        23:0] m_sent_psn,
+    input logic                m_sent_retx,
     input logic [  DATA_W-1:0] m_axis_tx_tdata,
     input logic [DATA_W/8-1:0] m_axis_tx_tkeep,
     input logic                m_axis_tx_tvalid,
@@ -331,6 +336,51 @@ module mr_tx_arb_chk #(
             tx_last_psn
         )
     );
+
+  // Sent events: exactly one for the first beat of each REQ frame, with the
+  // peer, PSN and retransmit flag of its descriptor. REQ frames leave in the
+  // order their descriptors were taken.
+  localparam int SENT_DEPTH = 16;
+  logic          req_first;
+  logic [  32:0] sent_q     [SENT_DEPTH];
+  int            sent_wr;
+  int            sent_rd;
+  logic [  32:0] sent_head;
+
+  assign req_first = tx_first && (m_axis_tx_tdata[42*8+:2] == 2'd1);
+  assign sent_head = sent_q[sent_rd%SENT_DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sent_wr <= 0;
+      sent_rd <= 0;
+    end else begin
+      if (s_req_valid && s_req_ready) begin
+        sent_q[sent_wr%SENT_DEPTH] <= {s_req_retx, s_req_peer, s_req_psn};
+        sent_wr <= sent_wr + 1;
+      end
+      if (m_sent_valid) sent_rd <= sent_rd + 1;
+    end
+  end
+
+  a_sent_first_beat :
+  assert property (m_sent_valid == req_first)
+  else $error("tx: sent event %0d without the first beat of a REQ frame", $sampled(m_sent_valid));
+
+  a_sent_fields :
+  assert property (m_sent_valid |-> m_sent_peer == tx_peer && m_sent_psn == {
+    m_axis_tx_tdata[48*8+:8], m_axis_tx_tdata[49*8+:8], m_axis_tx_tdata[50*8+:8]
+  })
+  else $error("tx: sent event fields disagree with the frame header");
+
+  a_sent_order :
+  assert property (m_sent_valid |-> sent_rd != sent_wr &&
+                   {m_sent_retx, m_sent_peer, m_sent_psn} == sent_head)
+  else $error("tx: sent event does not match the next REQ descriptor");
+
+  a_sent_depth :
+  assert property (sent_wr - sent_rd <= 8)
+  else $error("tx: more REQ descriptors in the arbiter than its stages hold");
 
 endmodule
 

@@ -44,6 +44,11 @@ module tb_tx_arb #(
   logic                   s_resp_body_ready;
   logic [     DATA_W-1:0] s_resp_body_data;
   logic                   s_resp_body_last;
+  logic                   s_req_retx;
+  logic                   m_sent_valid;
+  logic [            7:0] m_sent_peer;
+  logic [           23:0] m_sent_psn;
+  logic                   m_sent_retx;
   logic                   s_req_valid;
   logic                   s_req_ready;
   logic [            7:0] s_req_peer;
@@ -104,11 +109,11 @@ module tb_tx_arb #(
       .s_req_body_ready(s_req_body_ready),
       .s_req_body_data(s_req_body_data),
       .s_req_body_last(s_req_body_last),
-      .s_req_retx(1'b0),
-      .m_sent_valid(),
-      .m_sent_peer(),
-      .m_sent_psn(),
-      .m_sent_retx(),
+      .s_req_retx(s_req_retx),
+      .m_sent_valid(m_sent_valid),
+      .m_sent_peer(m_sent_peer),
+      .m_sent_psn(m_sent_psn),
+      .m_sent_retx(m_sent_retx),
       .m_axis_tx_tdata(m_axis_tx_tdata),
       .m_axis_tx_tkeep(m_axis_tx_tkeep),
       .m_axis_tx_tvalid(m_axis_tx_tvalid),
@@ -129,6 +134,7 @@ module tb_tx_arb #(
     byte unsigned body[$];
     longint       accepted;
     int unsigned  seq;
+    bit           retx;
   } frame_t;
 
   typedef struct {
@@ -188,6 +194,8 @@ module tb_tx_arb #(
   int unsigned frames_out[4];
   int unsigned counted[4];
   int unsigned max_gap_saturated = 0;
+  int unsigned sent_events = 0;
+  int unsigned sent_retx_events = 0;
   int unsigned coalesced = 0;
   frame_t pending_resp;
   frame_t pending_req;
@@ -237,6 +245,7 @@ module tb_tx_arb #(
     if (fixed_peer >= 0) f.peer = fixed_peer;
     f.psn = $urandom_range(0, 24'hFFFFFF);
     f.records = $urandom_range(1, 64);
+    f.retx = (kind == TYPE_REQ) && ($urandom_range(0, 3) == 0);
     f.bytes = random_bytes();
     for (int i = 0; i < f.bytes; i++) f.body.push_back(8'($urandom));
     return f;
@@ -363,6 +372,7 @@ module tb_tx_arb #(
         f.psn = s_req_psn;
         f.records = s_req_records;
         f.bytes = s_req_bytes;
+        f.retx = s_req_retx;
         f.body = pending_req.body;
         f.accepted = cycle;
         f.seq = next_seq++;
@@ -395,6 +405,7 @@ module tb_tx_arb #(
           s_req_psn <= 24'(pending_req.psn);
           s_req_records <= 7'(pending_req.records);
           s_req_bytes <= 13'(pending_req.bytes);
+          s_req_retx <= pending_req.retx;
         end else begin
           s_req_valid <= 1'b0;
         end
@@ -569,8 +580,26 @@ module tb_tx_arb #(
   // Output monitor
   always @(posedge clk) begin
     if (rst) begin
+      check(!m_sent_valid, "sent event in reset");
       m_axis_tx_tready <= 1'b0;
     end else begin
+      // Sent events: one for the first beat of each REQ frame, with its fields
+      begin
+        bit req_start;
+        req_start = m_axis_tx_tvalid && m_axis_tx_tready && !in_frame &&
+            (m_axis_tx_tdata[42*8+:4] == TYPE_REQ);
+        check(m_sent_valid == req_start, $sformatf(
+              "sent event %0d for a first REQ beat %0d", m_sent_valid, req_start));
+        if (m_sent_valid) begin
+          sent_events++;
+          if (m_sent_retx) sent_retx_events++;
+          check(m_sent_peer == m_axis_tx_tdata[45*8+:8], "peer of the sent event");
+          check(m_sent_psn == {m_axis_tx_tdata[48*8+:8], m_axis_tx_tdata[49*8+:8],
+                               m_axis_tx_tdata[50*8+:8]}, "PSN of the sent event");
+          check(req_accepted.size() != 0 && m_sent_retx == req_accepted[0].retx,
+                "retransmit flag of the sent event");
+        end
+      end
       if (m_axis_tx_tvalid) check(!tx_idle, "tx_idle while a beat is offered");
       if (in_frame && !m_axis_tx_tvalid) check(0, "gap inside a frame");
       if (cnt_tx_req) counted[TYPE_REQ]++;
@@ -746,12 +775,15 @@ module tb_tx_arb #(
     end
     check(resp_accepted.size() == 0 && req_accepted.size() == 0, $sformatf(
           "%s: accepted frames never sent", name));
+    check(sent_events == frames_out[TYPE_REQ], $sformatf(
+          "%s: %0d sent events for %0d REQ frames", name, sent_events, frames_out[TYPE_REQ]));
     check(
         counted[TYPE_REQ] == frames_out[TYPE_REQ] && counted[TYPE_RESP] == frames_out[TYPE_RESP] &&
           counted[TYPE_ACK] == frames_out[TYPE_ACK],
         $sformatf("%s: frame counters", name));
-    $display("tx_arb: %s done, frames REQ %0d RESP %0d ACK %0d, ACK requests coalesced %0d", name,
-             frames_out[TYPE_REQ], frames_out[TYPE_RESP], frames_out[TYPE_ACK], coalesced);
+    $display("tx_arb: %s done, frames REQ %0d (%0d sent again) RESP %0d ACK %0d, ACK requests coalesced %0d",
+             name, frames_out[TYPE_REQ], sent_retx_events, frames_out[TYPE_RESP],
+             frames_out[TYPE_ACK], coalesced);
   endtask
 
   initial begin
@@ -774,6 +806,7 @@ module tb_tx_arb #(
     s_req_psn = '0;
     s_req_records = '0;
     s_req_bytes = '0;
+    s_req_retx = 1'b0;
     s_resp_body_data = '0;
     s_resp_body_last = 1'b0;
     s_req_body_data = '0;
@@ -815,6 +848,8 @@ module tb_tx_arb #(
       frames_out[k] = 0;
       counted[k] = 0;
     end
+    sent_events = 0;
+    sent_retx_events = 0;
     rst <= 1'b0;
     @(posedge clk);
     check(!m_axis_tx_tvalid, "tvalid in the first cycle after reset");
