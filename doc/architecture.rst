@@ -149,11 +149,19 @@ the REQ frame stream.
   for formation, one for walks by reliability. Both are written from an
   append FIFO, one append a cycle. Each slot's opcode, length, epoch and
   atomic sequence are kept beside the next pointer. ``s_app_ready`` is held
-  low while 128 slots (``QUEUE_LIMIT``) wait unformed in all queues. With
-  unbounded queues, the 64-record frames of a 16-peer load mixed the
-  requests of two doorbells, both episodes completed together and the ring
-  ran dry while the host refilled it (74.5% of the wire rate against 92.0%
-  with the bound, ``top_rate_steady_s1``).
+  low while 128 slots (``QUEUE_LIMIT``) wait unformed for open destinations
+  (``peer_up`` and ``rel_window_open`` set), counting the append FIFO as
+  open. With unbounded queues, the 64-record frames of a 16-peer load mixed
+  the requests of two doorbells, both episodes completed together and the
+  ring ran dry while the host refilled it (74.5% of the wire rate against
+  92.0% with the bound, ``top_rate_steady_s1``).
+* The open count is a register that appends and pops move by one. A scan
+  visits one destination a cycle, samples its open state into a register of
+  its own and, when the sampled state changes, adds or takes away that
+  destination's queue count. Appends and pops of a destination whose
+  sampled state is closed leave the count alone. Slots queued for a closed
+  destination therefore never hold up dispatch to the others, and a change
+  of state is counted within 33 cycles.
 * The scheduler finds eligible peers: queue non-empty, peer UP,
   ``rel_window_open`` set, and a full frame queued, the hold timer expired
   or ``fence_waiting`` high. DRR with quantum ``cfg_drr_quantum`` picks one.
@@ -466,6 +474,13 @@ every frame carries ACK fields at least as new as those of any earlier
 frame to its peer, even when it leaves after a newer ACK frame. The fields
 follow the IPv4 header and the UDP checksum is zero, so the late write
 changes no checksum.
+
+Each REQ descriptor carries ``s_req_retx`` through the build stages and
+the queue. When the MAC takes the first beat of a REQ frame, ``m_sent_*``
+reports its peer, PSN and retransmit flag in that cycle. The beat waits in
+the output register, so the report follows ``m_axis_tx_tready`` with no
+register between them. A frame cut by reset before its first beat was taken
+is never reported.
 
 Picking an ACK clears the peer's pending bit and marks the peer busy until
 that ACK's first beat leaves. A busy peer is not picked again, so requests

@@ -151,6 +151,8 @@ module mr_packer #(
       .mtu_units(mtu_units),
       .peer_open_valid(peer_open_valid),
       .peer_open_index(peer_open_index[PEER_W-1:0]),
+      .peer_up(peer_up),
+      .rel_window_open(rel_window_open),
       .s_app_valid(s_app_valid),
       .s_app_ready(s_app_ready),
       .s_app_slot(s_app_slot),

@@ -14,6 +14,10 @@ module mr_tx_queues #(
     input wire              peer_open_valid,
     input wire [PEER_W-1:0] peer_open_index,
 
+    // Destinations that take new frames
+    input wire [NUM_PEERS-1:0] peer_up,
+    input wire [NUM_PEERS-1:0] rel_window_open,
+
     input  wire              s_app_valid,
     output wire              s_app_ready,
     input  wire [SLOT_W-1:0] s_app_slot,
@@ -66,12 +70,14 @@ module mr_tx_queues #(
   wire [   APP_W-1:0] app_data;
   wire [APP_ADDR_W:0] app_count;
 
-  // Bound the slots that wait unformed in all queues. Without a bound, a
-  // later doorbell's requests join the same frames as an earlier one's, so
-  // both complete together and the host cannot refill the ring in time.
-  reg  [   CNT_W-1:0] queued_reg;
+  // Bound the slots that wait unformed for open destinations. Without a
+  // bound, a later doorbell's requests join the same frames as an earlier
+  // one's, so both complete together and the host cannot refill the ring in
+  // time. Slots of a destination that takes no frames are left out, so that
+  // it never holds up dispatch to the others.
+  reg  [   CNT_W-1:0] open_wait_reg;
   wire                app_fifo_ready;
-  wire                admit = (queued_reg < QUEUE_LIMIT[CNT_W-1:0]);
+  wire                admit = (open_wait_reg < QUEUE_LIMIT[CNT_W-1:0]);
   assign s_app_ready = app_fifo_ready && admit;
 
   mr_fifo #(
@@ -90,17 +96,7 @@ module mr_tx_queues #(
       .count(app_count)
   );
 
-  // Count slots from the append FIFO until formation takes them
   wire app_push = s_app_valid && s_app_ready;
-  always @(posedge clk) begin
-    if (rst) begin
-      queued_reg <= {CNT_W{1'b0}};
-    end else if (app_push && !pop_take) begin
-      queued_reg <= queued_reg + 1'b1;
-    end else if (pop_take && !app_push) begin
-      queued_reg <= queued_reg - 1'b1;
-    end
-  end
 
   wire [SLOT_W-1:0] a_slot = app_data[APP_W-1-:SLOT_W];
 
@@ -303,6 +299,46 @@ module mr_tx_queues #(
       else if (pop_take && pop_peer == p[PEER_W-1:0]) head_reg[p] <= next_eff;
       if (app_valid && a_peer == p[PEER_W-1:0])
         tail_reg[p] <= slot_copies[(COPY_TAIL+(p>>PEER_GROUP_LOG2))*SLOT_W+:SLOT_W];
+    end
+  end
+
+  // Sample the open state of one destination a cycle
+  reg [   PEER_W-1:0] scan_reg;
+  reg [   PEER_W-1:0] scan_peer_reg;
+  reg                 scan_open_reg;
+  reg [NUM_PEERS-1:0] open_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      scan_reg <= {PEER_W{1'b0}};
+      scan_open_reg <= 1'b1;
+    end else begin
+      scan_reg <= (scan_reg == NUM_PEERS - 1) ? {PEER_W{1'b0}} : scan_reg + 1'b1;
+      scan_open_reg <= peer_up[scan_reg] && rel_window_open[scan_reg];
+    end
+    scan_peer_reg <= scan_reg;
+  end
+
+  // Move the scanned destination's queue in or out of the count when its
+  // sampled state changes. Appends and pops count by the state after the
+  // change, and the append FIFO counts as open.
+  wire flip = (scan_open_reg != open_reg[scan_peer_reg]);
+  wire [CNT_W-1:0] scan_count = count_reg[scan_peer_reg];
+  wire a_open = (flip && a_peer == scan_peer_reg) ? scan_open_reg : open_reg[a_peer];
+  wire pop_open = (flip && pop_peer == scan_peer_reg) ? scan_open_reg : open_reg[pop_peer];
+  wire app_closed = app_valid && !a_open;
+  wire pop_open_take = pop_take && pop_open;
+  wire [1:0] wait_dec = {1'b0, app_closed} + {1'b0, pop_open_take};
+  wire [CNT_W-1:0] wait_flip = !flip ? {CNT_W{1'b0}} : scan_open_reg ? scan_count : -scan_count;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      open_reg <= {NUM_PEERS{1'b1}};
+      open_wait_reg <= {CNT_W{1'b0}};
+    end else begin
+      if (flip) open_reg[scan_peer_reg] <= scan_open_reg;
+      open_wait_reg <= open_wait_reg + wait_flip + {{(CNT_W - 1) {1'b0}}, app_push} -
+          {{(CNT_W - 2) {1'b0}}, wait_dec};
     end
   end
 

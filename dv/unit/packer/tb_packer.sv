@@ -20,6 +20,7 @@ module tb_packer;
   // Test settings
   bit   rate_mode;
   bit   small_mode;
+  int   closed_peer = -1;
   int   num_requests;
   int   max_cycles;
   int   seed;
@@ -323,12 +324,14 @@ module tb_packer;
   int max_credit = 0;
   int mem_errors_sent = 0;
   int mem_errors_seen = 0;
+  bit bound_mode = 0;
+  int max_closed_queue = 0;
 
   // Present PSNs and windows at the falling edge, as the epoch flags above
   always @(negedge clk) begin
     m_frm_psn <= 24'(next_psn[m_frm_peer]);
     for (int p = 0; p < NUM_PEERS; p++) begin
-      rel_window_open[p] <= rate_mode || (open_frames[p] < WINDOW);
+      rel_window_open[p] <= (rate_mode || (open_frames[p] < WINDOW)) && (p != closed_peer);
     end
   end
 
@@ -741,7 +744,8 @@ module tb_packer;
         if (peer_up[peer]) begin
           automatic int s;
           // Open a new fence epoch now and then, one ahead at most
-          if (!rate_mode && !small_mode && gen_epoch == epoch_cur && $urandom_range(0, 149) == 0)
+          if (!rate_mode && !small_mode && closed_peer < 0 && gen_epoch == epoch_cur &&
+              $urandom_range(0, 149) == 0)
             gen_epoch = gen_epoch + 2'd1;
           make_request(s, peer);
           s_app_valid  <= 1'b1;
@@ -818,6 +822,7 @@ module tb_packer;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     rate_mode  = $test$plusargs("rate");
     small_mode = $test$plusargs("small");
+    bound_mode = $value$plusargs("closed_peer=%d", closed_peer);
     if (!$value$plusargs("requests=%d", num_requests)) num_requests = rate_mode ? 6000 : 3000;
     max_cycles = rate_mode ? 40000 : 200000;
     for (int s = 0; s < SLOTS; s++) free_slots.push_back(s);
@@ -898,6 +903,28 @@ module tb_packer;
       check(real'(records_sent - rec0) / real'(t1 - t0) >= 0.45, "record rate below 0.45");
       gen_on = 0;
     end else begin
+      // Keep one destination's window shut while the others take traffic
+      if (bound_mode) begin
+        int sent0;
+        int app0;
+        longint t_start;
+        while (peer_slots[closed_peer].size() < 160) @(posedge clk);
+        sent0 = frames_sent;
+        app0 = appended;
+        t_start = cycle;
+        $display("cycle %0d: %0d slots queued for closed peer %0d, %0d frames sent", cycle,
+                 peer_slots[closed_peer].size(), closed_peer, frames_sent);
+        while ((appended < app0 + 300 || frames_sent < sent0 + 30) && cycle < t_start + 20000)
+          @(posedge clk);
+        check(appended >= app0 + 300 && frames_sent >= sent0 + 30, $sformatf(
+              "dispatch stalled behind closed peer %0d: %0d appended, %0d frames in %0d cycles",
+              closed_peer, appended - app0, frames_sent - sent0, cycle - t_start));
+        $display("cycle %0d: %0d more requests and %0d more frames, %0d slots queued for peer %0d",
+                 cycle, appended - app0, frames_sent - sent0, peer_slots[closed_peer].size(),
+                 closed_peer);
+        max_closed_queue = peer_slots[closed_peer].size();
+        closed_peer = -1;
+      end
       while (appended < num_requests / 3) @(posedge clk);
       // Take a peer down that holds queued slots with +down_peer=N
       if (!$value$plusargs("down_peer=%d", down_peer)) down_peer = 7;
@@ -935,9 +962,12 @@ module tb_packer;
              appended, frames_sent, frames_flushed, reads_issued, checks);
     $display("coverage: %0d frames formed ahead of their epoch, %0d records at most, credit %0d",
              frames_ahead, max_records, max_credit);
-    if (!rate_mode && !small_mode)
+    if (!rate_mode && !small_mode && !bound_mode)
       check(frames_ahead > 0, "no frame was formed ahead of its epoch");
     if (small_mode) check(max_records == 64, "no frame reached 64 records");
+    if (bound_mode)
+      check(max_closed_queue > 128, $sformatf(
+            "only %0d slots queued for the closed peer", max_closed_queue));
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
