@@ -117,7 +117,15 @@ module mr_packer #(
   localparam integer ROW_W = $clog2(PAYLOAD_BYTES / (DATA_W / 8));
   localparam integer FRAME_W = 5;
   localparam integer REC_W = 1 + FRAME_W + SLOT_W + 4 + 13 + 16 + UNIT_W;
-  localparam integer REQ_W = 1 + FRAME_W + 64 + 13 + UNIT_W + 4;
+
+  // Frame numbers past formation carry one more bit for the spare frame
+  localparam integer FID_W = FRAME_W + 1;
+  localparam integer REC_X_W = REC_W + 1;
+  localparam integer REQ_W = 1 + FID_W + 64 + 13 + UNIT_W + 4;
+
+  // Spare region, one frame body of the largest size in an even number of rows
+  localparam integer BODY_MAX = MR_MAX_FRAME_BYTES - MR_HDR_BYTES;
+  localparam integer SPARE_ROWS = 2 * ((BODY_MAX + 2 * (DATA_W / 8) - 1) / (2 * (DATA_W / 8)));
 
   wire [          8:0] mtu_units = cfg_mtu[12:4];
 
@@ -139,6 +147,19 @@ module mr_packer #(
   wire [NUM_PEERS-1:0] full;
   wire [NUM_PEERS-1:0] expired;
   wire                 append_busy;
+  wire                 rwalk_req_valid;
+  wire                 rwalk_req_ready;
+  wire [   SLOT_W-1:0] rwalk_req_slot;
+  wire [          6:0] rwalk_req_count;
+  wire                 rwalk_valid;
+  wire                 rwalk_ready;
+  wire [   SLOT_W-1:0] rwalk_slot;
+  wire                 rwalk_last;
+  wire [          3:0] rwalk_opcode;
+  wire [         12:0] rwalk_length;
+  wire [          1:0] rwalk_epoch;
+  wire [         15:0] rwalk_aseq;
+  wire [          8:0] rwalk_req_units;
 
   mr_tx_queues #(
       .NUM_PEERS(NUM_PEERS),
@@ -185,7 +206,20 @@ module mr_packer #(
       .m_walk_valid(m_walk_valid),
       .m_walk_ready(m_walk_ready),
       .m_walk_slot(m_walk_slot),
-      .m_walk_last(m_walk_last)
+      .m_walk_last(m_walk_last),
+      .s_rwalk_valid(rwalk_req_valid),
+      .s_rwalk_ready(rwalk_req_ready),
+      .s_rwalk_slot(rwalk_req_slot),
+      .s_rwalk_count(rwalk_req_count),
+      .m_rwalk_valid(rwalk_valid),
+      .m_rwalk_ready(rwalk_ready),
+      .m_rwalk_slot(rwalk_slot),
+      .m_rwalk_last(rwalk_last),
+      .m_rwalk_opcode(rwalk_opcode),
+      .m_rwalk_length(rwalk_length),
+      .m_rwalk_epoch(rwalk_epoch),
+      .m_rwalk_aseq(rwalk_aseq),
+      .m_rwalk_req_units(rwalk_req_units)
   );
 
   // Scheduler
@@ -324,15 +358,95 @@ module mr_packer #(
       .credit_used_sel(credit_used_sel)
   );
 
+  // Frames sent again
+  wire               spare_free;
+  wire               spare_start_valid;
+  wire [ PEER_W-1:0] spare_start_peer;
+  wire [       23:0] spare_start_psn;
+  wire [        6:0] spare_start_records;
+  wire               spare_push_valid;
+  wire [        8:0] spare_push_units;
+  wire               retx_rec_valid;
+  wire               retx_rec_ready;
+  wire [REC_X_W-1:0] retx_rec_data;
+  wire               retx_busy;
+
+  mr_tx_retx #(
+      .PEER_W(PEER_W),
+      .SLOT_W(SLOT_W),
+      .UNIT_W(UNIT_W),
+      .FID_W (FID_W),
+      .REC_W (REC_X_W)
+  ) u_retx (
+      .clk(clk),
+      .rst(rst),
+      .s_retx_valid(s_retx_valid),
+      .s_retx_ready(s_retx_ready),
+      .s_retx_peer(s_retx_peer[PEER_W-1:0]),
+      .s_retx_psn(s_retx_psn),
+      .s_retx_head_slot(s_retx_head_slot),
+      .s_retx_count(s_retx_count),
+      .spare_free(spare_free),
+      .start_valid(spare_start_valid),
+      .start_peer(spare_start_peer),
+      .start_psn(spare_start_psn),
+      .start_records(spare_start_records),
+      .push_valid(spare_push_valid),
+      .push_units(spare_push_units),
+      .m_rwalk_valid(rwalk_req_valid),
+      .m_rwalk_ready(rwalk_req_ready),
+      .m_rwalk_slot(rwalk_req_slot),
+      .m_rwalk_count(rwalk_req_count),
+      .s_rwalk_valid(rwalk_valid),
+      .s_rwalk_ready(rwalk_ready),
+      .s_rwalk_slot(rwalk_slot),
+      .s_rwalk_last(rwalk_last),
+      .s_rwalk_opcode(rwalk_opcode),
+      .s_rwalk_length(rwalk_length),
+      .s_rwalk_aseq(rwalk_aseq),
+      .s_rwalk_req_units(rwalk_req_units),
+      .m_rec_valid(retx_rec_valid),
+      .m_rec_ready(retx_rec_ready),
+      .m_rec_data(retx_rec_data),
+      .busy(retx_busy)
+  );
+
+  // Merge the records of both paths. Records of the frame sent again go
+  // first, and a new frame's records may be split around them because each
+  // record carries its own frame number. A record refused by the writer
+  // stays presented until taken.
+  reg                merge_hold_reg;
+  reg                merge_retx_reg;
+  wire               build_rec_ready;
+  wire               merge_retx = merge_hold_reg ? merge_retx_reg : retx_rec_valid;
+  wire               build_rec_valid = merge_retx ? retx_rec_valid : rec_valid;
+  wire [REC_X_W-1:0] rec_ext = {rec_data[REC_W-1], 1'b0, rec_data[REC_W-2:0]};
+  wire [REC_X_W-1:0] build_rec_data = merge_retx ? retx_rec_data : rec_ext;
+
+  assign retx_rec_ready = build_rec_ready && merge_retx;
+  assign rec_ready = build_rec_ready && !merge_retx;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      merge_hold_reg <= 1'b0;
+      merge_retx_reg <= 1'b0;
+    end else begin
+      merge_hold_reg <= build_rec_valid && !build_rec_ready;
+      merge_retx_reg <= merge_retx;
+    end
+  end
+
   // Record writer
   wire [            1:0] fetch_wr_en;
   wire [2*(ROW_W-1)-1:0] fetch_wr_row;
   wire [   2*DATA_W-1:0] fetch_wr_data;
   wire [ 2*DATA_W/8-1:0] fetch_wr_be;
+  wire                   fetch_wr_spare;
   wire [            1:0] build_wr_en;
   wire [2*(ROW_W-1)-1:0] build_wr_row;
   wire [   2*DATA_W-1:0] build_wr_data;
   wire [ 2*DATA_W/8-1:0] build_wr_be;
+  wire                   build_wr_spare;
   wire                   req_valid;
   wire                   req_ready;
   wire [      REQ_W-1:0] req_data;
@@ -343,15 +457,15 @@ module mr_packer #(
       .SLOT_W (SLOT_W),
       .UNIT_W (UNIT_W),
       .ROW_W  (ROW_W),
-      .FRAME_W(FRAME_W),
-      .REC_W  (REC_W),
+      .FRAME_W(FID_W),
+      .REC_W  (REC_X_W),
       .REQ_W  (REQ_W)
   ) u_build (
       .clk(clk),
       .rst(rst),
-      .s_rec_valid(rec_valid),
-      .s_rec_ready(rec_ready),
-      .s_rec_data(rec_data),
+      .s_rec_valid(build_rec_valid),
+      .s_rec_ready(build_rec_ready),
+      .s_rec_data(build_rec_data),
       .m_img_valid(m_img_valid),
       .m_img_ready(m_img_ready),
       .m_img_slot(m_img_slot),
@@ -362,6 +476,7 @@ module mr_packer #(
       .wr_row(build_wr_row),
       .wr_data(build_wr_data),
       .wr_be(build_wr_be),
+      .wr_spare(build_wr_spare),
       .m_req_valid(req_valid),
       .m_req_ready(req_ready),
       .m_req_data(req_data),
@@ -369,20 +484,20 @@ module mr_packer #(
   );
 
   // Payload reads
-  wire               issued_valid;
-  wire [FRAME_W-1:0] issued_frame;
-  wire               inc_valid;
-  wire [FRAME_W-1:0] inc_frame;
-  wire               dec_valid;
-  wire [FRAME_W-1:0] dec_frame;
-  wire               fetch_busy;
+  wire             issued_valid;
+  wire [FID_W-1:0] issued_frame;
+  wire             inc_valid;
+  wire [FID_W-1:0] inc_frame;
+  wire             dec_valid;
+  wire [FID_W-1:0] dec_frame;
+  wire             fetch_busy;
 
   mr_payload_fetch #(
       .DATA_W (DATA_W),
       .RD_TAGS(RD_TAGS),
       .UNIT_W (UNIT_W),
       .ROW_W  (ROW_W),
-      .FRAME_W(FRAME_W),
+      .FRAME_W(FID_W),
       .REQ_W  (REQ_W)
   ) u_fetch (
       .clk(clk),
@@ -411,13 +526,15 @@ module mr_packer #(
       .wr_row(fetch_wr_row),
       .wr_data(fetch_wr_data),
       .wr_be(fetch_wr_be),
+      .wr_spare(fetch_wr_spare),
       .cnt_mem_error(cnt_mem_error),
       .busy(fetch_busy)
   );
 
   // Frame stream
-  wire table_empty;
-  wire held_offer;
+  wire                 table_empty;
+  wire                 held_offer;
+  wire [NUM_PEERS-1:0] spare_busy;
 
   mr_tx_out #(
       .DATA_W(DATA_W),
@@ -425,7 +542,8 @@ module mr_packer #(
       .PEER_W(PEER_W),
       .UNIT_W(UNIT_W),
       .ROW_W(ROW_W),
-      .FRAME_W(FRAME_W)
+      .FRAME_W(FRAME_W),
+      .SPARE_ROWS(SPARE_ROWS)
   ) u_out (
       .clk(clk),
       .rst(rst),
@@ -447,14 +565,23 @@ module mr_packer #(
       .inc_frame(inc_frame),
       .dec_valid(dec_valid),
       .dec_frame(dec_frame),
+      .spare_start_valid(spare_start_valid),
+      .spare_start_peer(spare_start_peer),
+      .spare_start_psn(spare_start_psn),
+      .spare_start_records(spare_start_records),
+      .spare_push_valid(spare_push_valid),
+      .spare_push_units(spare_push_units),
+      .spare_free(spare_free),
       .fetch_wr_en(fetch_wr_en),
       .fetch_wr_row(fetch_wr_row),
       .fetch_wr_data(fetch_wr_data),
       .fetch_wr_be(fetch_wr_be),
+      .fetch_wr_spare(fetch_wr_spare),
       .build_wr_en(build_wr_en),
       .build_wr_row(build_wr_row),
       .build_wr_data(build_wr_data),
       .build_wr_be(build_wr_be),
+      .build_wr_spare(build_wr_spare),
       .release_valid(release_valid),
       .release_units(release_units),
       .done_valid(done_valid),
@@ -469,17 +596,15 @@ module mr_packer #(
       .m_body_ready(m_body_ready),
       .m_body_data(m_body_data),
       .m_body_last(m_body_last),
+      .m_frame_retx(m_frame_retx),
       .table_empty(table_empty),
-      .held_offer(held_offer)
+      .held_offer(held_offer),
+      .spare_busy(spare_busy)
   );
 
-  assign s_retx_ready = 1'b0;
-  assign m_frame_retx = 1'b0;
-  wire unused_retx = &{1'b0, s_retx_valid, s_retx_peer, s_retx_psn, s_retx_head_slot, s_retx_count};
-
-  assign peer_tx_busy = nonempty | peer_frames_busy | {NUM_PEERS{append_busy}};
+  assign peer_tx_busy = nonempty | peer_frames_busy | spare_busy | {NUM_PEERS{append_busy}};
   assign packer_idle = !append_busy && !(|nonempty) && form_idle && table_empty && !build_busy &&
-                       !fetch_busy;
+                       !fetch_busy && !retx_busy && spare_free;
 
   // Inputs this lane does not use
   wire unused_ok = &{
@@ -490,6 +615,8 @@ module mr_packer #(
     peer_down_index,
     peer_open_index[7:PEER_W],
     s_app_peer[7:PEER_W],
+    s_retx_peer[7:PEER_W],
+    rwalk_epoch,
     credit_ret_peer[7:PEER_W],
     held_offer,
     credit_used_sel

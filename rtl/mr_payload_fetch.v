@@ -40,6 +40,7 @@ module mr_payload_fetch #(
     output wire [2*(ROW_W-1)-1:0] wr_row,
     output wire [   2*DATA_W-1:0] wr_data,
     output wire [ 2*DATA_W/8-1:0] wr_be,
+    output wire                   wr_spare,
 
     output wire cnt_mem_error,
     output wire busy
@@ -296,6 +297,7 @@ module mr_payload_fetch #(
   reg [DATA_W-1:0] r3_data[0:1];
   reg [BEAT_BYTES-1:0] r3_be[0:1];
   reg r3_last;
+  reg r3_spare;
   wire [ROW_W-1:0] r2_row_hi = r2_row + 1'b1;
   wire [BEAT_BYTES-1:0] be_lo = span_be[0+:BEAT_BYTES];
   wire [BEAT_BYTES-1:0] be_hi = span_be[BEAT_BYTES+:BEAT_BYTES];
@@ -309,6 +311,7 @@ module mr_payload_fetch #(
       r3_en[!r2_row[0]] <= r2_valid && (|be_hi);
       r3_last <= r2_valid && r2_last;
     end
+    r3_spare <= r2_frame[FRAME_W-1];
     r3_row[r2_row[0]] <= r2_row[ROW_W-1:1];
     r3_data[r2_row[0]] <= span_data[0+:DATA_W];
     r3_be[r2_row[0]] <= be_lo;
@@ -321,6 +324,7 @@ module mr_payload_fetch #(
   assign wr_row = {r3_row[1], r3_row[0]};
   assign wr_data = {r3_data[1], r3_data[0]};
   assign wr_be = {r3_be[1], r3_be[0]};
+  assign wr_spare = r3_spare;
   // Count the last beat done in the cycle before its write. The frame stream
   // reads the buffer two cycles after the write at the earliest.
   assign dec_valid = r2_valid && r2_last;

@@ -27,6 +27,7 @@ module mr_tx_build #(
     output wire [2*(ROW_W-1)-1:0] wr_row,
     output wire [   2*DATA_W-1:0] wr_data,
     output wire [ 2*DATA_W/8-1:0] wr_be,
+    output wire                   wr_spare,
 
     // Payload read requests
     output wire             m_req_valid,
@@ -204,6 +205,7 @@ module mr_tx_build #(
   reg w_owed_reg;
   reg [REQ_W-1:0] w_req_reg;
   reg [2:0] w_done_reg;
+  reg w_spare_reg;
 
   wire [WIN_BYTES*8-1:0] win_data = {{(WIN_BYTES * 8 - REC_BYTES * 8) {1'b0}}, w_bytes_reg} <<
                                     ({w_col_reg, 7'd0});
@@ -259,6 +261,7 @@ module mr_tx_build #(
     end
     if (img_pop || img_direct) begin
       w_marker_reg <= q_marker;
+      w_spare_reg <= q_frame[FRAME_W-1];
       w_bytes_reg <= q_bytes;
       w_be_reg <= q_be;
       w_row_reg <= q_unit[UNIT_W-1-:ROW_W];
@@ -289,6 +292,7 @@ module mr_tx_build #(
   assign wr_data[DATA_W+:DATA_W] = bank0 ? data_a : d1;
   assign wr_be[0+:BEAT_BYTES] = bank0 ? e1 : be_a;
   assign wr_be[BEAT_BYTES+:BEAT_BYTES] = bank0 ? be_a : e1;
+  assign wr_spare = w_spare_reg;
 
   // A request refused at the load is held by the writer until taken
   assign m_req_valid = (w_valid_reg && w_owed_reg) || q_req_valid;

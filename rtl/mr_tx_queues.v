@@ -54,7 +54,22 @@ module mr_tx_queues #(
     output wire              m_walk_valid,
     input  wire              m_walk_ready,
     output wire [SLOT_W-1:0] m_walk_slot,
-    output wire              m_walk_last
+    output wire              m_walk_last,
+
+    // Walks of frames to send again, with each slot's side information
+    input  wire              s_rwalk_valid,
+    output wire              s_rwalk_ready,
+    input  wire [SLOT_W-1:0] s_rwalk_slot,
+    input  wire [       6:0] s_rwalk_count,
+    output wire              m_rwalk_valid,
+    input  wire              m_rwalk_ready,
+    output wire [SLOT_W-1:0] m_rwalk_slot,
+    output wire              m_rwalk_last,
+    output wire [       3:0] m_rwalk_opcode,
+    output wire [      12:0] m_rwalk_length,
+    output wire [       1:0] m_rwalk_epoch,
+    output wire [      15:0] m_rwalk_aseq,
+    output wire [       8:0] m_rwalk_req_units
 );
   `include "mr_defs.vh"
 
@@ -303,6 +318,8 @@ module mr_tx_queues #(
   end
 
   // Sample the open state of one destination a cycle
+  localparam integer SCAN_LAST_I = NUM_PEERS - 1;
+  localparam [PEER_W-1:0] SCAN_LAST = SCAN_LAST_I[PEER_W-1:0];
   reg [   PEER_W-1:0] scan_reg;
   reg [   PEER_W-1:0] scan_peer_reg;
   reg                 scan_open_reg;
@@ -313,7 +330,7 @@ module mr_tx_queues #(
       scan_reg <= {PEER_W{1'b0}};
       scan_open_reg <= 1'b1;
     end else begin
-      scan_reg <= (scan_reg == NUM_PEERS - 1) ? {PEER_W{1'b0}} : scan_reg + 1'b1;
+      scan_reg <= (scan_reg == SCAN_LAST) ? {PEER_W{1'b0}} : scan_reg + 1'b1;
       scan_open_reg <= peer_up[scan_reg] && rel_window_open[scan_reg];
     end
     scan_peer_reg <= scan_reg;
@@ -360,26 +377,39 @@ module mr_tx_queues #(
   assign full = full_reg;
   assign append_busy = app_valid;
 
-  // Walk port on the second copy
+  // Walk port on the second copy, shared by retire walks and retransmit
+  // walks. A walk runs to its end once accepted, and the two take turns
+  // when both wait.
   reg               walk_active_reg;
+  reg               walk_retx_reg;
+  reg               walk_last_retx_reg;
   reg  [       6:0] walk_left_reg;
   reg  [SLOT_W-1:0] walk_slot_reg;
 
-  wire              walk_accept = s_walk_valid && s_walk_ready;
-  wire              walk_step = walk_active_reg && m_walk_ready;
+  wire              pick_retx = s_rwalk_valid && (!s_walk_valid || !walk_last_retx_reg);
+  wire              walk_accept_rel = s_walk_valid && s_walk_ready;
+  wire              walk_accept_retx = s_rwalk_valid && s_rwalk_ready;
+  wire              walk_accept = walk_accept_rel || walk_accept_retx;
+  wire              walk_out_ready = walk_retx_reg ? m_rwalk_ready : m_walk_ready;
+  wire              walk_step = walk_active_reg && walk_out_ready;
+  wire              walk_last = (walk_left_reg == 7'd1);
 
-  assign s_walk_ready = !walk_active_reg;
-  assign m_walk_valid = walk_active_reg;
-  assign m_walk_slot  = walk_slot_reg;
-  assign m_walk_last  = (walk_left_reg == 7'd1);
+  assign s_walk_ready  = !walk_active_reg && !pick_retx;
+  assign s_rwalk_ready = !walk_active_reg && pick_retx;
+  assign m_walk_valid  = walk_active_reg && !walk_retx_reg;
+  assign m_walk_slot   = walk_slot_reg;
+  assign m_walk_last   = walk_last;
+  assign m_rwalk_valid = walk_active_reg && walk_retx_reg;
+  assign m_rwalk_slot  = walk_slot_reg;
+  assign m_rwalk_last  = walk_last;
 
   always @* begin
     walk_rd_en   = 1'b0;
     walk_rd_addr = walk_ram;
     if (walk_accept) begin
       walk_rd_en   = 1'b1;
-      walk_rd_addr = s_walk_slot;
-    end else if (walk_step && !m_walk_last) begin
+      walk_rd_addr = walk_accept_retx ? s_rwalk_slot : s_walk_slot;
+    end else if (walk_step && !walk_last) begin
       walk_rd_en   = 1'b1;
       walk_rd_addr = walk_ram;
     end
@@ -388,22 +418,47 @@ module mr_tx_queues #(
   always @(posedge clk) begin
     if (rst) begin
       walk_active_reg <= 1'b0;
-      walk_left_reg   <= 7'd0;
+      walk_retx_reg <= 1'b0;
+      walk_last_retx_reg <= 1'b0;
+      walk_left_reg <= 7'd0;
     end else if (walk_accept) begin
       walk_active_reg <= 1'b1;
-      walk_left_reg   <= s_walk_count;
+      walk_retx_reg <= walk_accept_retx;
+      walk_last_retx_reg <= walk_accept_retx;
+      walk_left_reg <= walk_accept_retx ? s_rwalk_count : s_walk_count;
     end else if (walk_step) begin
       walk_left_reg <= walk_left_reg - 7'd1;
-      if (m_walk_last) walk_active_reg <= 1'b0;
+      if (walk_last) walk_active_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (walk_accept) walk_slot_reg <= s_walk_slot;
+    if (walk_accept) walk_slot_reg <= walk_accept_retx ? s_rwalk_slot : s_walk_slot;
     else if (walk_step) walk_slot_reg <= walk_ram;
   end
 
+  // Side information of the walked slot, read at the walk address
+  wire [SIDE_W-1:0] walk_side;
+  wire [       8:0] walk_resp_units;
+
+  mr_ram_1r1w #(
+      .WIDTH (SIDE_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(SLOT_W)
+  ) u_side_walk (
+      .clk(clk),
+      .wr_en(app_valid),
+      .wr_addr(a_slot_write),
+      .wr_data({a_opcode, a_length, a_epoch, a_aseq, a_req_units, a_resp_units}),
+      .rd_en(walk_rd_en),
+      .rd_addr(walk_rd_addr),
+      .rd_data(walk_side)
+  );
+
+  assign {m_rwalk_opcode, m_rwalk_length, m_rwalk_epoch, m_rwalk_aseq, m_rwalk_req_units,
+          walk_resp_units} = walk_side;
+
   // Status kept for the bound checks
-  wire unused_ok = &{1'b0, app_count, a_len_up[3:0], a_slot};
+  wire unused_ok = &{1'b0, app_count, a_len_up[3:0], a_slot, walk_resp_units};
 
 endmodule

@@ -2,7 +2,9 @@
 module mr_packer_chk #(
     parameter integer DATA_W = 512,
     parameter integer SLOT_W = 10,
-    parameter integer UNITS  = 1024
+    parameter integer UNITS = 1024,
+    parameter integer ROW_W = 8,
+    parameter integer SPARE_ROWS = 80
 ) (
     input logic clk,
     input logic rst,
@@ -72,7 +74,30 @@ module mr_packer_chk #(
     input logic [ 1:0] frame_epoch,
     input logic        held_offer,
     input logic [ 1:0] build_wr_en,
-    input logic [ 1:0] fetch_wr_en
+    input logic [ 1:0] fetch_wr_en,
+
+    // Frames sent again
+    input logic              s_retx_valid,
+    input logic              s_retx_ready,
+    input logic [       7:0] s_retx_peer,
+    input logic [      23:0] s_retx_psn,
+    input logic [SLOT_W-1:0] s_retx_head_slot,
+    input logic [       6:0] s_retx_count,
+    input logic              m_frame_retx,
+    input logic              spare_free,
+    input logic              spare_live,
+    input logic [      23:0] spare_psn,
+    input logic              spare_ready,
+    input logic              head_offer,
+    input logic              cur_spare,
+    input logic              build_wr_spare,
+    input logic              fetch_wr_spare,
+    input logic [ ROW_W-2:0] build_wr_row0,
+    input logic [ ROW_W-2:0] build_wr_row1,
+    input logic [ ROW_W-2:0] fetch_wr_row0,
+    input logic [ ROW_W-2:0] fetch_wr_row1,
+    input logic              form_rec_spare,
+    input logic              form_rec_valid
 );
 
   default clocking cb @(posedge clk);
@@ -135,6 +160,41 @@ module mr_packer_chk #(
   a_held_offer :
   assert property (!held_offer);
 
+  // Retransmit requests hold until taken, and are taken only into a free
+  // spare region
+  a_retx_stable :
+  assert property (s_retx_valid && !s_retx_ready |=> s_retx_valid && $stable(
+      {s_retx_peer, s_retx_psn, s_retx_head_slot, s_retx_count}
+  ))
+  else $error("packer: retransmit request changed before ready");
+  a_retx_free :
+  assert property (s_retx_valid && s_retx_ready |-> spare_free && s_retx_count != 7'd0)
+  else $error("packer: retransmit request taken while the spare region is in use");
+
+  // The spare region holds only the frame sent again, and new frames never
+  // use it
+  a_spare_form :
+  assert property (form_rec_valid |-> !form_rec_spare)
+  else $error("packer: new frame record addressed to the spare region");
+  a_spare_write_live :
+  assert property (((|build_wr_en) && build_wr_spare) || ((|fetch_wr_en) && fetch_wr_spare) |->
+                   spare_live)
+  else $error("packer: spare region written with no frame to send again");
+  a_spare_rows :
+  assert property (((build_wr_en[0] && build_wr_spare) |-> build_wr_row0 < SPARE_ROWS / 2) and
+                   ((build_wr_en[1] && build_wr_spare) |-> build_wr_row1 < SPARE_ROWS / 2) and
+                   ((fetch_wr_en[0] && fetch_wr_spare) |-> fetch_wr_row0 < SPARE_ROWS / 2) and
+                   ((fetch_wr_en[1] && fetch_wr_spare) |-> fetch_wr_row1 < SPARE_ROWS / 2))
+  else $error("packer: write past the spare region");
+
+  // A complete frame sent again goes ahead of new frames, with its own PSN
+  a_spare_first :
+  assert property (head_offer |-> !spare_ready)
+  else $error("packer: new frame offered ahead of a complete frame to send again");
+  a_retx_offer :
+  assert property (m_frame_valid && m_frame_retx |-> spare_live && m_frame_psn == spare_psn)
+  else $error("packer: frame flagged as sent again is not the spare frame");
+
   // The record writer uses only banks free of payload writes
   a_bank_share :
   assert property ((build_wr_en & fetch_wr_en) == 2'b00);
@@ -144,7 +204,9 @@ endmodule
 bind mr_packer mr_packer_chk #(
     .DATA_W(DATA_W),
     .SLOT_W(SLOT_W),
-    .UNITS (PAYLOAD_BYTES / 16)
+    .UNITS(PAYLOAD_BYTES / 16),
+    .ROW_W(ROW_W),
+    .SPARE_ROWS(SPARE_ROWS)
 ) u_packer_chk (
     .clk(clk),
     .rst(rst),
@@ -197,12 +259,34 @@ bind mr_packer mr_packer_chk #(
     .credit_ret_records(credit_ret_records),
     .credit_used(u_form.credit_used_reg[credit_ret_peer[PEER_W-1:0]]),
     .pend_dec(u_fetch.dec_valid),
-    .pend_count(u_out.pending_reg[u_fetch.dec_frame]),
+    .pend_count(u_fetch.dec_frame[FRAME_W] ? u_out.spare_pending_reg :
+                u_out.pending_reg[u_fetch.dec_frame[FRAME_W-1:0]]),
     .free_units(u_form.free_units_reg),
     .take_joined(u_form.take && u_form.nrec_reg != 7'd0),
     .take_epoch(u_form.cur_epoch),
     .frame_epoch(u_form.frame_epoch_reg),
     .held_offer(u_out.held_offer),
     .build_wr_en(u_build.wr_en),
-    .fetch_wr_en(u_fetch.wr_en)
+    .fetch_wr_en(u_fetch.wr_en),
+    .s_retx_valid(s_retx_valid),
+    .s_retx_ready(s_retx_ready),
+    .s_retx_peer(s_retx_peer),
+    .s_retx_psn(s_retx_psn),
+    .s_retx_head_slot(s_retx_head_slot),
+    .s_retx_count(s_retx_count),
+    .m_frame_retx(m_frame_retx),
+    .spare_free(u_out.spare_free),
+    .spare_live(u_out.spare_live_reg),
+    .spare_psn(u_out.spare_psn_reg),
+    .spare_ready(u_out.spare_ready),
+    .head_offer(u_out.head_offer),
+    .cur_spare(u_out.cur_spare_reg),
+    .build_wr_spare(u_build.wr_spare),
+    .fetch_wr_spare(u_fetch.wr_spare),
+    .build_wr_row0(u_build.wr_row[0+:ROW_W-1]),
+    .build_wr_row1(u_build.wr_row[ROW_W-1+:ROW_W-1]),
+    .fetch_wr_row0(u_fetch.wr_row[0+:ROW_W-1]),
+    .fetch_wr_row1(u_fetch.wr_row[ROW_W-1+:ROW_W-1]),
+    .form_rec_spare(rec_ext[REC_X_W-2]),
+    .form_rec_valid(rec_valid)
 );

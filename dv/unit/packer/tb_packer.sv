@@ -21,6 +21,7 @@ module tb_packer;
   bit   rate_mode;
   bit   small_mode;
   int   closed_peer = -1;
+  bit   retx_mode;
   int   num_requests;
   int   max_cycles;
   int   seed;
@@ -103,6 +104,13 @@ module tb_packer;
   logic m_body_ready = 1'b0;
   wire [DATA_W-1:0] m_body_data;
   wire m_body_last;
+  logic s_retx_valid = 1'b0;
+  wire s_retx_ready;
+  logic [7:0] s_retx_peer = '0;
+  logic [23:0] s_retx_psn = '0;
+  logic [SLOT_W-1:0] s_retx_head_slot = '0;
+  logic [6:0] s_retx_count = '0;
+  wire m_frame_retx;
   wire [NUM_PEERS-1:0] peer_tx_busy;
   wire packer_idle;
   wire cnt_mem_error;
@@ -153,12 +161,12 @@ module tb_packer;
       .credit_ret_valid(credit_ret_valid),
       .credit_ret_peer(credit_ret_peer),
       .credit_ret_records(credit_ret_records),
-      .s_retx_valid(1'b0),
-      .s_retx_ready(),
-      .s_retx_peer(8'd0),
-      .s_retx_psn(24'd0),
-      .s_retx_head_slot('0),
-      .s_retx_count(7'd0),
+      .s_retx_valid(s_retx_valid),
+      .s_retx_ready(s_retx_ready),
+      .s_retx_peer(s_retx_peer),
+      .s_retx_psn(s_retx_psn),
+      .s_retx_head_slot(s_retx_head_slot),
+      .s_retx_count(s_retx_count),
       .s_walk_valid(s_walk_valid),
       .s_walk_ready(s_walk_ready),
       .s_walk_slot(s_walk_slot),
@@ -193,7 +201,7 @@ module tb_packer;
       .m_body_ready(m_body_ready),
       .m_body_data(m_body_data),
       .m_body_last(m_body_last),
-      .m_frame_retx(),
+      .m_frame_retx(m_frame_retx),
       .peer_tx_busy(peer_tx_busy),
       .packer_idle(packer_idle),
       .cnt_mem_error(cnt_mem_error)
@@ -303,6 +311,8 @@ module tb_packer;
     int slots[$];
     bit retired;
     bit sent;
+    bit hold;
+    bit retx_asked;
   } frame_t;
 
   frame_t frames[$];
@@ -324,6 +334,18 @@ module tb_packer;
   int max_credit = 0;
   int mem_errors_sent = 0;
   int mem_errors_seen = 0;
+  int retx_queue[$];
+  int retx_next = -1;
+  int retx_focus = -1;
+  bit retx_next_drop = 0;
+  int retx_cur = -1;
+  bit retx_cur_drop = 0;
+  bit cur_retx = 0;
+  int retx_asked = 0;
+  int retx_sent = 0;
+  int retx_dropped = 0;
+  int retx_past_held = 0;
+  int min_free_at_retx = 1 << 20;
   bit bound_mode = 0;
   int max_closed_queue = 0;
 
@@ -363,6 +385,8 @@ module tb_packer;
       f.flush = m_frm_flush;
       f.retired = 0;
       f.sent = 0;
+      f.hold = 0;
+      f.retx_asked = 0;
       f.psn = f.flush ? -1 : next_psn[f.peer];
       check(formed_valid && formed_count == m_frm_count && formed_epoch == m_frm_epoch,
             "formed pulse does not match the descriptor");
@@ -625,8 +649,31 @@ module tb_packer;
       m_frame_ready <= 1'b0;
       m_body_ready  <= 1'b0;
     end else begin
-      if (m_frame_valid && m_frame_ready) begin
+      if (m_frame_valid && m_frame_ready && m_frame_retx) begin
+        // A frame sent again: the one taken last, never one that was dropped
+        check(retx_cur >= 0 && !retx_cur_drop, $sformatf(
+              "frame peer %0d psn %0d sent again without a live request", m_frame_peer,
+              m_frame_psn));
+        if (retx_cur >= 0) begin
+          cur_idx = retx_cur;
+          check(m_frame_peer == frames[cur_idx].peer && m_frame_psn == 24'(frames[cur_idx].psn),
+                $sformatf("frame sent again as peer %0d psn %0d, asked for peer %0d psn %0d",
+                          m_frame_peer, m_frame_psn, frames[cur_idx].peer, frames[cur_idx].psn));
+          check(m_frame_records == 7'(frames[cur_idx].count), "record count of a frame sent again");
+          check(peer_up[m_frame_peer], "frame sent again to a peer that is down");
+          if (dut.u_out.count_reg != 0 && dut.u_out.epoch_reg[dut.u_out.head_reg] != epoch_cur)
+            retx_past_held++;
+          if (dut.u_form.free_units_reg < min_free_at_retx)
+            min_free_at_retx = dut.u_form.free_units_reg;
+        end
+        cur_retx = 1;
+        retx_cur = -1;
+        cur_bytes = m_frame_bytes;
+        body.delete();
+        in_body = 1;
+      end else if (m_frame_valid && m_frame_ready) begin
         automatic int key = key_of(m_frame_peer, m_frame_psn);
+        cur_retx = 0;
         check(frame_by_psn.exists(key), $sformatf(
               "frame peer %0d psn %0d was never pushed", m_frame_peer, m_frame_psn));
         if (frame_by_psn.exists(key)) begin
@@ -653,10 +700,23 @@ module tb_packer;
         if (m_body_last) begin
           check(body.size() == (cur_bytes + BEAT - 1) / BEAT * BEAT, "body beat count");
           decode_frame(cur_idx, cur_bytes);
-          frames_sent++;
-          records_sent += frames[cur_idx].count;
-          if (!frames[cur_idx].retired)
-            retire_at[cur_idx] = cycle + (rate_mode ? 40 : $urandom_range(2, 60));
+          if (cur_retx) begin
+            retx_sent++;
+            frames[cur_idx].hold = 0;
+            if (!frames[cur_idx].retired) retire_at[cur_idx] = cycle + $urandom_range(2, 60);
+          end else begin
+            frames_sent++;
+            records_sent += frames[cur_idx].count;
+            // Keep some frames open and ask for them again
+            if (!frames[cur_idx].retired && retx_mode && !frames[cur_idx].flush &&
+                (frames[cur_idx].peer == retx_focus || $urandom_range(0, 3) == 0)) begin
+              frames[cur_idx].hold = 1;
+              frames[cur_idx].retx_asked = 1;
+              retx_queue.push_back(cur_idx);
+            end else if (!frames[cur_idx].retired) begin
+              retire_at[cur_idx] = cycle + (rate_mode ? 40 : $urandom_range(2, 60));
+            end
+          end
           in_body = 0;
         end
       end
@@ -666,6 +726,31 @@ module tb_packer;
       ) != 0);
       m_body_ready <= rate_mode || ($urandom_range(0, 4) != 0);
       if (m_frame_valid && first_offer < 0) first_offer = cycle;
+    end
+  end
+
+  // Requests to send frames again, one taken by the packer at a time
+  always @(posedge clk) begin
+    if (rst) begin
+      s_retx_valid <= 1'b0;
+    end else begin
+      if (s_retx_valid && s_retx_ready) begin
+        check(retx_cur < 0 || retx_cur_drop, "retransmit taken while the last one is pending");
+        retx_cur = retx_next;
+        retx_cur_drop = retx_next_drop;
+        retx_asked++;
+        s_retx_valid <= 1'b0;
+      end else if (!s_retx_valid && retx_queue.size() > 0 && retx_queue[0] < 0) begin
+        void'(retx_queue.pop_front());
+      end else if (!s_retx_valid && retx_queue.size() > 0 && $urandom_range(0, 3) == 0) begin
+        retx_next = retx_queue.pop_front();
+        retx_next_drop = 0;
+        s_retx_valid <= 1'b1;
+        s_retx_peer <= 8'(frames[retx_next].peer);
+        s_retx_psn <= 24'(frames[retx_next].psn);
+        s_retx_head_slot <= SLOT_W'(frames[retx_next].slots[0]);
+        s_retx_count <= 7'(frames[retx_next].count);
+      end
     end
   end
 
@@ -775,7 +860,24 @@ module tb_packer;
     peer_up[p] <= 1'b0;
     peer_down_valid <= 1'b1;
     peer_down_index <= 8'(p);
-    offered_at_down[p] = m_frame_valid && m_frame_peer == p;
+    offered_at_down[p] = m_frame_valid && m_frame_peer == p && !m_frame_retx;
+    // Frames to send again to the peer are dropped, and their frames complete
+    if (retx_cur >= 0 && frames[retx_cur].peer == p && !retx_cur_drop) begin
+      retx_cur_drop = 1;
+      retx_dropped++;
+      $display("cycle %0d: frame psn %0d to send again to peer %0d is dropped", cycle,
+               frames[retx_cur].psn, p);
+    end
+    if (s_retx_valid && s_retx_peer == p && !retx_next_drop) begin
+      retx_next_drop = 1;
+      retx_dropped++;
+    end
+    foreach (retx_queue[i]) if (retx_queue[i] >= 0 && frames[retx_queue[i]].peer == p) retx_queue[i] = -1;
+    foreach (frames[i])
+      if (frames[i].peer == p && frames[i].hold) begin
+        frames[i].hold = 0;
+        retire_frame(i);
+      end
     // Reliability completes every open frame of the peer
     foreach (frames[i])
       if (frames[i].peer == p && !frames[i].flush && !frames[i].sent) begin
@@ -822,6 +924,7 @@ module tb_packer;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     rate_mode  = $test$plusargs("rate");
     small_mode = $test$plusargs("small");
+    retx_mode = $test$plusargs("retx");
     bound_mode = $value$plusargs("closed_peer=%d", closed_peer);
     if (!$value$plusargs("requests=%d", num_requests)) num_requests = rate_mode ? 6000 : 3000;
     max_cycles = rate_mode ? 40000 : 200000;
@@ -928,6 +1031,15 @@ module tb_packer;
       while (appended < num_requests / 3) @(posedge clk);
       // Take a peer down that holds queued slots with +down_peer=N
       if (!$value$plusargs("down_peer=%d", down_peer)) down_peer = 7;
+      // Take the peer down while a frame of it waits to be sent again
+      if (retx_mode) begin
+        longint t_wait = cycle;
+        retx_focus = down_peer;
+        while (!(retx_cur >= 0 && !retx_cur_drop && frames[retx_cur].peer == down_peer &&
+                 !dut.u_out.spare_ready) && cycle < t_wait + 20000)
+          @(posedge clk);
+        retx_focus = -1;
+      end
       peer_down(down_peer);
       while (peer_tx_busy[down_peer]) @(posedge clk);
       repeat (20) @(posedge clk);
@@ -965,6 +1077,16 @@ module tb_packer;
     if (!rate_mode && !small_mode && !bound_mode)
       check(frames_ahead > 0, "no frame was formed ahead of its epoch");
     if (small_mode) check(max_records == 64, "no frame reached 64 records");
+    if (retx_mode) begin
+      $display("retransmit: %0d asked, %0d sent, %0d dropped, %0d past a held frame, %0d free units at least",
+               retx_asked, retx_sent, retx_dropped, retx_past_held, min_free_at_retx);
+      check(retx_sent > 0 && retx_sent + retx_dropped == retx_asked, $sformatf(
+            "%0d frames asked to be sent again, %0d sent, %0d dropped", retx_asked, retx_sent,
+            retx_dropped));
+      check(retx_queue.size() == 0 && !s_retx_valid, "requests to send again left over");
+      check(retx_dropped > 0, "no frame to send again was dropped at a peer down");
+      if (!small_mode) check(retx_past_held > 0, "no frame was sent again past a held frame");
+    end
     if (bound_mode)
       check(max_closed_queue > 128, $sformatf(
             "only %0d slots queued for the closed peer", max_closed_queue));
