@@ -190,8 +190,38 @@ the REQ frame stream.
   completed by reliability.
 * The walk port returns ``s_walk_count`` slots from ``s_walk_slot`` along
   the queue's links, one a cycle, the last with ``m_walk_last``.
-* ``peer_tx_busy`` marks peers with a queued slot, an unsent frame or an
-  outstanding payload read.
+* ``peer_tx_busy`` marks peers with a queued slot, an unsent frame, an
+  outstanding payload read or a frame waiting to be sent again.
+
+Frames sent again (``mr_tx_retx``) are rebuilt from their slots and the WQE
+image through the same record writer and payload fetch as new frames. The
+packer takes one ``s_retx_*`` request at a time, while the spare region is
+free. The walk port of the queues serves retire walks and retransmit walks
+in turn, one walk at a time, and reads a copy of the side RAM at the walk
+address, so each walked slot comes with its opcode, length, epoch, atomic
+sequence and REQ units. Records are laid out from unit 0 of the spare
+region and carry frame number 32, one past the frame table, which sends
+their header writes and payload reads to two spare banks. A marker closes
+the frame as for a new one. New records can be split around the records of
+a frame sent again, because each record names its frame.
+
+=====================  =========  ============================================
+Spare region           Value      Reason
+=====================  =========  ============================================
+Size                   80 rows    one body of 5,120 bytes (64 records of
+                                  16 bytes and 4,096 bytes of data)
+Banks                  2 x 40     ``fakeregfile_64x64`` tiles, 8 macros each
+Read address copies    one a bank the main banks keep their own copies
+=====================  =========  ============================================
+
+At each frame boundary the REQ stream offers a complete spare frame before
+the head of the frame table, with ``m_frame_retx`` set and the PSN, record
+count and length of the request. Its epoch is not checked, because the frame
+was sent once. It takes no PSN, pushes no descriptor and changes neither the
+formed counts nor the response credit. If its peer is seen DOWN in any cycle
+between the request and the offer, it is dropped at the boundary instead,
+even if the peer is UP again by then. The region is free again once the
+frame's last body row is read or the frame is dropped.
 
 Reliability (``mr_reliability``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -586,6 +616,7 @@ RX frame buffer          256 x 512  16        both ports registered,
 Payload banks (two)      128 x 512  8 each    none, ``mr_tx_out`` keeps a copy
                                               of the row register for each
                                               bank, one-stage read pipe
+Spare banks (two)        40 x 512   8 each    as the payload banks
 WQE image banks (four)   256 x 256  8 each    write port registered,
                                               ``mr_wqe_store``, data two
                                               cycles after the request
