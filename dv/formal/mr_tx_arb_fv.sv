@@ -57,6 +57,8 @@ module mr_tx_arb_fv #(
   wire              cnt_tx_req;
   wire              cnt_tx_resp;
   wire              cnt_tx_ack;
+  wire              m_sent_valid;
+  wire [       7:0] m_sent_peer;
 
   mr_tx_arb #(
       .DATA_W(DATA_W),
@@ -99,8 +101,8 @@ module mr_tx_arb_fv #(
       .s_req_body_data(s_req_body_data),
       .s_req_body_last(1'b0),
       .s_req_retx(1'b0),
-      .m_sent_valid(),
-      .m_sent_peer(),
+      .m_sent_valid(m_sent_valid),
+      .m_sent_peer(m_sent_peer),
       .m_sent_psn(),
       .m_sent_retx(),
       .m_axis_tx_tdata(m_axis_tx_tdata),
@@ -305,6 +307,11 @@ module mr_tx_arb_fv #(
   wire s2_resp = dut.s2_valid_reg && dut.s2_type_reg == TYPE_RESP;
   wire s2_req = dut.s2_valid_reg && dut.s2_type_reg == TYPE_REQ;
 
+  // No sent event in reset
+  always @(posedge clk) begin
+    if (!init && rst) assert (!m_sent_valid);
+  end
+
   always @(posedge clk) begin
     if (!init && !rst) begin
       // Build order: ACK, then RESP, then REQ, each while its class has room
@@ -356,6 +363,10 @@ module mr_tx_arb_fv #(
           assert (beat_body == (body_source_resp ? next_resp_body : next_req_body));
         end
       end
+
+      // A sent event comes with the first beat of every REQ frame, and only then
+      assert (m_sent_valid == (beat && !mac_in_frame && beat_type == TYPE_REQ));
+      if (m_sent_valid) assert (m_sent_peer == beat_peer);
 
       // The next ACK frame starts within the frame in progress plus ACK_WAIT cycles
       if (ack_waiting && !ack_start && !stalled) assert (ack_left != 9'd0);

@@ -39,7 +39,9 @@ module mr_tx_arb_sva #(
     input logic                 need_body,
     input logic                 body_valid,
     input logic [  BEATS_W-1:0] beat_reg,
-    input logic [  BEATS_W-1:0] frame_beats_m1_reg
+    input logic [  BEATS_W-1:0] frame_beats_m1_reg,
+    input logic                 m_sent_valid,
+    input logic [          7:0] m_sent_peer
 );
 
   localparam logic [1:0] TYPE_REQ = 2'd1;
@@ -197,6 +199,24 @@ module mr_tx_arb_sva #(
       ack_waiting <= waiting;
       ack_left <= left;
     end
+  end
+
+  // A sent event comes with the first beat of every REQ frame, and only then
+  a_sent :
+  assert property ((m_sent_valid == (beat && beat_index == 0 && m_axis_tx_tdata[42*8+:2] == TYPE_REQ))
+                   and (m_sent_valid |-> m_sent_peer == m_axis_tx_tdata[45*8+:8]))
+    checks++;
+  else begin
+    failures++;
+    $error("tx arbiter: sent event %0d for a beat of type %0d", m_sent_valid,
+           m_axis_tx_tdata[42*8+:2]);
+  end
+
+  a_sent_reset :
+  assert property (@(posedge clk) disable iff (1'b0) rst |-> !m_sent_valid) checks++;
+  else begin
+    failures++;
+    $error("tx arbiter: sent event in reset");
   end
 
   a_ack_wait :
