@@ -313,6 +313,7 @@ module tb_packer;
     bit sent;
     bit hold;
     bit retx_asked;
+    byte first_body[$];
   } frame_t;
 
   frame_t frames[$];
@@ -345,6 +346,7 @@ module tb_packer;
   int retx_sent = 0;
   int retx_dropped = 0;
   int retx_past_held = 0;
+  int retx_past_full = 0;
   int min_free_at_retx = 1 << 20;
   bit bound_mode = 0;
   int max_closed_queue = 0;
@@ -661,8 +663,12 @@ module tb_packer;
                           m_frame_peer, m_frame_psn, frames[cur_idx].peer, frames[cur_idx].psn));
           check(m_frame_records == 7'(frames[cur_idx].count), "record count of a frame sent again");
           check(peer_up[m_frame_peer], "frame sent again to a peer that is down");
+          // Count frames sent again past a frame held at a fence, and those
+          // for which the main buffer had no room left. Held frames take at
+          // most half the main buffer, so the two are counted apart.
           if (dut.u_out.count_reg != 0 && dut.u_out.epoch_reg[dut.u_out.head_reg] != epoch_cur)
             retx_past_held++;
+          if (dut.u_form.free_units_reg < m_frame_bytes / 16 + 4) retx_past_full++;
           if (dut.u_form.free_units_reg < min_free_at_retx)
             min_free_at_retx = dut.u_form.free_units_reg;
         end
@@ -701,6 +707,9 @@ module tb_packer;
           check(body.size() == (cur_bytes + BEAT - 1) / BEAT * BEAT, "body beat count");
           decode_frame(cur_idx, cur_bytes);
           if (cur_retx) begin
+            check(body[0:cur_bytes-1] == frames[cur_idx].first_body, $sformatf(
+                  "frame psn %0d of peer %0d sent again differs from its first body",
+                  frames[cur_idx].psn, frames[cur_idx].peer));
             retx_sent++;
             frames[cur_idx].hold = 0;
             if (!frames[cur_idx].retired) retire_at[cur_idx] = cycle + $urandom_range(2, 60);
@@ -712,6 +721,7 @@ module tb_packer;
                 (frames[cur_idx].peer == retx_focus || $urandom_range(0, 3) == 0)) begin
               frames[cur_idx].hold = 1;
               frames[cur_idx].retx_asked = 1;
+              frames[cur_idx].first_body = body[0:cur_bytes-1];
               retx_queue.push_back(cur_idx);
             end else if (!frames[cur_idx].retired) begin
               retire_at[cur_idx] = cycle + (rate_mode ? 40 : $urandom_range(2, 60));
@@ -1078,8 +1088,11 @@ module tb_packer;
       check(frames_ahead > 0, "no frame was formed ahead of its epoch");
     if (small_mode) check(max_records == 64, "no frame reached 64 records");
     if (retx_mode) begin
-      $display("retransmit: %0d asked, %0d sent, %0d dropped, %0d past a held frame, %0d free units at least",
-               retx_asked, retx_sent, retx_dropped, retx_past_held, min_free_at_retx);
+      $display(
+          "retransmit: %0d asked, %0d sent, %0d dropped, %0d past a held frame, %0d with no room in the main buffer, %0d free units at least",
+          retx_asked, retx_sent, retx_dropped, retx_past_held, retx_past_full, min_free_at_retx);
+      if ($test$plusargs("retx_full"))
+        check(retx_past_full > 0, "no frame was sent again while the main buffer was full");
       check(retx_sent > 0 && retx_sent + retx_dropped == retx_asked, $sformatf(
             "%0d frames asked to be sent again, %0d sent, %0d dropped", retx_asked, retx_sent,
             retx_dropped));
