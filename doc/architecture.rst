@@ -211,7 +211,8 @@ Spare region           Value      Reason
 Size                   80 rows    one body of 5,120 bytes (64 records of
                                   16 bytes and 4,096 bytes of data)
 Banks                  2 x 40     ``fakeregfile_64x64`` tiles, 8 macros each
-Read address copies    one a bank the main banks keep their own copies
+Read address copies    2          one a spare bank, beside the two of the
+                                  main banks
 =====================  =========  ============================================
 
 At each frame boundary the REQ stream offers a complete spare frame before
