@@ -223,15 +223,16 @@ module mr_packer #(
   );
 
   // Scheduler
-  wire              pick_valid;
-  wire [PEER_W-1:0] pick_peer;
-  wire              pick_flush;
-  wire              pick_take;
-  wire              close_valid;
-  wire [PEER_W-1:0] close_peer;
-  wire [      12:0] close_bytes;
-  wire              abort_valid;
-  wire [PEER_W-1:0] abort_peer;
+  wire [NUM_PEERS-1:0] peer_form_hold;
+  wire                 pick_valid;
+  wire [   PEER_W-1:0] pick_peer;
+  wire                 pick_flush;
+  wire                 pick_take;
+  wire                 close_valid;
+  wire [   PEER_W-1:0] close_peer;
+  wire [         12:0] close_bytes;
+  wire                 abort_valid;
+  wire [   PEER_W-1:0] abort_peer;
 
   mr_tx_sched #(
       .NUM_PEERS(NUM_PEERS),
@@ -245,6 +246,7 @@ module mr_packer #(
       .expired(expired),
       .peer_up(peer_up),
       .rel_window_open(rel_window_open),
+      .form_hold(peer_form_hold),
       .fence_waiting(fence_waiting),
       .peer_open_valid(peer_open_valid),
       .peer_open_index(peer_open_index[PEER_W-1:0]),
@@ -354,6 +356,7 @@ module mr_packer #(
       .credit_ret_peer(credit_ret_peer[PEER_W-1:0]),
       .credit_ret_records(credit_ret_records),
       .peer_frames_busy(peer_frames_busy),
+      .peer_form_hold(peer_form_hold),
       .form_idle(form_idle),
       .credit_used_sel(credit_used_sel)
   );

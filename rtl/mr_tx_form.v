@@ -89,6 +89,7 @@ module mr_tx_form #(
     input wire [       6:0] credit_ret_records,
 
     output wire [NUM_PEERS-1:0] peer_frames_busy,
+    output wire [NUM_PEERS-1:0] peer_form_hold,
     output wire                 form_idle,
     output wire [          7:0] credit_used_sel
 );
@@ -126,6 +127,7 @@ module mr_tx_form #(
   reg rec_room_reg;
   reg [CR_W-1:0] credit_used_reg[0:NUM_PEERS-1];
   reg [FRAMES_CNT_W-1:0] frames_peer_reg[0:NUM_PEERS-1];
+  reg [DESC_FIFO_ADDR_W+1:0] unpushed_reg[0:NUM_PEERS-1];
 
   wire [REC_FIFO_ADDR_W:0] rec_count;
   wire rec_s_ready;
@@ -386,11 +388,29 @@ module mr_tx_form #(
     end
   end
 
+  // Count the frames of each peer closed and not yet pushed to reliability.
+  // The window flag of a peer only counts a frame from the cycle after its
+  // push, so the peer is held from the scheduler until then.
+  always @(posedge clk) begin
+    for (p = 0; p < NUM_PEERS; p = p + 1) begin
+      if (rst) begin
+        unpushed_reg[p] <= {(DESC_FIFO_ADDR_W + 2) {1'b0}};
+      end else begin
+        unpushed_reg[p] <= unpushed_reg[p]
+            + ((closing && run_peer_reg == p[PEER_W-1:0]) ? {{(DESC_FIFO_ADDR_W + 1) {1'b0}}, 1'b1} :
+                                                {(DESC_FIFO_ADDR_W + 2) {1'b0}})
+            - ((out_fire && out_peer_reg == p[PEER_W-1:0]) ? {{(DESC_FIFO_ADDR_W + 1) {1'b0}}, 1'b1} :
+                                                {(DESC_FIFO_ADDR_W + 2) {1'b0}});
+      end
+    end
+  end
+
   genvar g;
   generate
     for (g = 0; g < NUM_PEERS; g = g + 1) begin : g_busy
-      assign peer_frames_busy[g] = (frames_peer_reg[g] != {FRAMES_CNT_W{1'b0}}) ||
-                                   ((state_reg == S_RUN) && run_peer_reg == g);
+      wire forming = (state_reg == S_RUN) && run_peer_reg == g;
+      assign peer_frames_busy[g] = (frames_peer_reg[g] != {FRAMES_CNT_W{1'b0}}) || forming;
+      assign peer_form_hold[g]   = forming || (unpushed_reg[g] != {(DESC_FIFO_ADDR_W + 2) {1'b0}});
     end
   endgenerate
 

@@ -13,6 +13,7 @@ module mr_tx_sched #(
     input wire [NUM_PEERS-1:0] expired,
     input wire [NUM_PEERS-1:0] peer_up,
     input wire [NUM_PEERS-1:0] rel_window_open,
+    input wire [NUM_PEERS-1:0] form_hold,
     input wire                 fence_waiting,
 
     input wire              peer_open_valid,
@@ -40,7 +41,7 @@ module mr_tx_sched #(
   reg pick_flush_reg;
   reg pick_visit_reg;
 
-  wire [NUM_PEERS-1:0] eligible = nonempty & peer_up & rel_window_open &
+  wire [NUM_PEERS-1:0] eligible = nonempty & peer_up & rel_window_open & ~form_hold &
                                   (full | expired | {NUM_PEERS{fence_waiting}});
   wire [NUM_PEERS-1:0] flushable = nonempty & ~peer_up;
 

@@ -424,6 +424,9 @@ module tb_packer;
         if (f.epoch != epoch_cur) frames_ahead++;
         if (f.count > max_records) max_records = f.count;
         if (credit_out[f.peer] > max_credit) max_credit = credit_out[f.peer];
+        check(rate_mode || open_frames[f.peer] < WINDOW, $sformatf(
+              "peer %0d frame formed with %0d frames open, window %0d", f.peer,
+              open_frames[f.peer], WINDOW));
         open_frames[f.peer]++;
       end
       frames.push_back(f);
