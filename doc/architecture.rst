@@ -163,8 +163,12 @@ the REQ frame stream.
   destination therefore never hold up dispatch to the others, and a change
   of state is counted within 33 cycles.
 * The scheduler finds eligible peers: queue non-empty, peer UP,
-  ``rel_window_open`` set, and a full frame queued, the hold timer expired
+  ``rel_window_open`` set, no frame of the peer in formation or waiting to
+  be pushed to reliability, and a full frame queued, the hold timer expired
   or ``fence_waiting`` high. DRR with quantum ``cfg_drr_quantum`` picks one.
+  ``rel_window_open`` counts a frame from the cycle after its push, so a
+  peer is held until then, and a peer never gets more frames than its
+  window allows. The scheduler visits other peers in the meantime.
 * Formation pops the chosen peer's queue one slot a cycle, reads the WQE
   image, and stops before a record that would exceed 64 records, the MTU
   budget of REQ data or of response data, the peer's response credit, or
