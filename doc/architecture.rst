@@ -149,14 +149,26 @@ the REQ frame stream.
   for formation, one for walks by reliability. Both are written from an
   append FIFO, one append a cycle. Each slot's opcode, length, epoch and
   atomic sequence are kept beside the next pointer. ``s_app_ready`` is held
-  low while 128 slots (``QUEUE_LIMIT``) wait unformed in all queues. With
-  unbounded queues, the 64-record frames of a 16-peer load mixed the
-  requests of two doorbells, both episodes completed together and the ring
-  ran dry while the host refilled it (74.5% of the wire rate against 92.0%
-  with the bound, ``top_rate_steady_s1``).
+  low while 128 slots (``QUEUE_LIMIT``) wait unformed for open destinations
+  (``peer_up`` and ``rel_window_open`` set), counting the append FIFO as
+  open. With unbounded queues, the 64-record frames of a 16-peer load mixed
+  the requests of two doorbells, both episodes completed together and the
+  ring ran dry while the host refilled it (74.5% of the wire rate against
+  92.0% with the bound, ``top_rate_steady_s1``).
+* The open count is a register that appends and pops move by one. A scan
+  visits one destination a cycle, samples its open state into a register of
+  its own and, when the sampled state changes, adds or takes away that
+  destination's queue count. Appends and pops of a destination whose
+  sampled state is closed leave the count alone. Slots queued for a closed
+  destination therefore never hold up dispatch to the others, and a change
+  of state is counted within 33 cycles.
 * The scheduler finds eligible peers: queue non-empty, peer UP,
-  ``rel_window_open`` set, and a full frame queued, the hold timer expired
+  ``rel_window_open`` set, no frame of the peer in formation or waiting to
+  be pushed to reliability, and a full frame queued, the hold timer expired
   or ``fence_waiting`` high. DRR with quantum ``cfg_drr_quantum`` picks one.
+  ``rel_window_open`` counts a frame from the cycle after its push, so a
+  peer is held until then, and a peer never gets more frames than its
+  window allows. The scheduler visits other peers in the meantime.
 * Formation pops the chosen peer's queue one slot a cycle, reads the WQE
   image, and stops before a record that would exceed 64 records, the MTU
   budget of REQ data or of response data, the peer's response credit, or
@@ -182,8 +194,39 @@ the REQ frame stream.
   completed by reliability.
 * The walk port returns ``s_walk_count`` slots from ``s_walk_slot`` along
   the queue's links, one a cycle, the last with ``m_walk_last``.
-* ``peer_tx_busy`` marks peers with a queued slot, an unsent frame or an
-  outstanding payload read.
+* ``peer_tx_busy`` marks peers with a queued slot, an unsent frame, an
+  outstanding payload read or a frame waiting to be sent again.
+
+Frames sent again (``mr_tx_retx``) are rebuilt from their slots and the WQE
+image through the same record writer and payload fetch as new frames. The
+packer takes one ``s_retx_*`` request at a time, while the spare region is
+free. The walk port of the queues serves retire walks and retransmit walks
+in turn, one walk at a time, and reads a copy of the side RAM at the walk
+address, so each walked slot comes with its opcode, length, epoch, atomic
+sequence and REQ units. Records are laid out from unit 0 of the spare
+region and carry frame number 32, one past the frame table, which sends
+their header writes and payload reads to two spare banks. A marker closes
+the frame as for a new one. New records can be split around the records of
+a frame sent again, because each record names its frame.
+
+=====================  =========  ============================================
+Spare region           Value      Reason
+=====================  =========  ============================================
+Size                   80 rows    one body of 5,120 bytes (64 records of
+                                  16 bytes and 4,096 bytes of data)
+Banks                  2 x 40     ``fakeregfile_64x64`` tiles, 8 macros each
+Read address copies    2          one a spare bank, beside the two of the
+                                  main banks
+=====================  =========  ============================================
+
+At each frame boundary the REQ stream offers a complete spare frame before
+the head of the frame table, with ``m_frame_retx`` set and the PSN, record
+count and length of the request. Its epoch is not checked, because the frame
+was sent once. It takes no PSN, pushes no descriptor and changes neither the
+formed counts nor the response credit. If its peer is seen DOWN in any cycle
+between the request and the offer, it is dropped at the boundary instead,
+even if the peer is UP again by then. The region is free again once the
+frame's last body row is read or the frame is dropped.
 
 Reliability (``mr_reliability``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -467,6 +510,13 @@ frame to its peer, even when it leaves after a newer ACK frame. The fields
 follow the IPv4 header and the UDP checksum is zero, so the late write
 changes no checksum.
 
+Each REQ descriptor carries ``s_req_retx`` through the build stages and
+the queue. When the MAC takes the first beat of a REQ frame, ``m_sent_*``
+reports its peer, PSN and retransmit flag in that cycle. The beat waits in
+the output register, so the report follows ``m_axis_tx_tready`` with no
+register between them. A frame cut by reset before its first beat was taken
+is never reported.
+
 Picking an ACK clears the peer's pending bit and marks the peer busy until
 that ACK's first beat leaves. A busy peer is not picked again, so requests
 that arrive while its ACK waits gather into one later ACK, which reads the
@@ -562,32 +612,7 @@ come at least two cycles after the write of its word. Where the request path
 cannot spare a cycle, the user instead keeps a copy of its address register
 for each group of macros. The arrays below use these options.
 
-========================  ===========  ========  ==================================
-Array                     Shape        Macros    Inputs and reader
-========================  ===========  ========  ==================================
-RX frame buffer           256 x 512    16        both ports registered,
-                                                 ``mr_rx_deliver``, two-stage read
-                                                 pipe
-Payload banks (two)       128 x 512    8 each    none, ``mr_tx_out`` keeps a copy
-                                                 of the row register for each bank,
-                                                 one-stage read pipe
-WQE image banks (four)    256 x 256    8 each    write port registered,
-                                                 ``mr_wqe_store``, data two cycles
-                                                 after the request
-RESP buffer banks (four)  64 x 512     8 each    both ports registered,
-                                                 ``mr_resp_build``, two-stage read
-                                                 pipe
-RESP descriptor RAM       1,024 x 123  16        both ports registered,
-                                                 ``mr_resp_setup`` reads one record
-                                                 ahead
-RESP job RAM              2,048 x 40   16        both ports registered,
-                                                 ``mr_resp_setup`` reads the next
-                                                 job as a frame is queued
-Replay cache              1,024 x 80   16        both ports registered,
-                                                 ``mr_resp_setup``, data two cycles
-                                                 after the request
-========================  ===========  ========  ==================================
-
+========================  ===========  ========  ===========================
 The fetcher offers a header only after every block of its WQE was written in
 an earlier cycle, and every reader of the image takes the header at least a
 cycle later, so no image read meets a write still in the input register. The
