@@ -21,7 +21,7 @@ module mr_rel_ack #(
     // Peer state from the descriptor ring
     output wire [PEER_W-1:0] look_peer,
     input  wire [      23:0] look_base_psn,
-    input  wire [ OUT_W-1:0] look_out,
+    input  wire [ OUT_W-1:0] look_sent_low,
 
     // Descriptor reads
     output wire              rd_req,
@@ -99,7 +99,7 @@ module mr_rel_ack #(
   wire [23:0] calc_psn = (ack_state == A_IDLE) ? s_ack_psn : ack_psn;
   assign look_peer = calc_peer;
 
-  // SACK bits beyond the next PSN are ignored
+  // SACK bits at or beyond the sent PSN are ignored, and the ACK counted
   reg [63:0] sack_window;
   integer b;
   always @(*) begin
@@ -107,6 +107,8 @@ module mr_rel_ack #(
       sack_window[b] = ({2'b00, b[6:0]} + 9'd1) < ack_span;
     end
   end
+
+  wire sack_beyond = ((ack_sack & ~sack_window) != 64'd0);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -128,7 +130,8 @@ module mr_rel_ack #(
             bad_ack_reg <= 1'b1;
             ack_state   <= A_IDLE;
           end else begin
-            ack_state <= A_CUM;
+            bad_ack_reg <= sack_beyond;
+            ack_state   <= A_CUM;
           end
         end
         A_CUM: begin
@@ -156,7 +159,8 @@ module mr_rel_ack #(
       ack_ptr_dist <= ack_ptr[calc_peer] - look_base_psn;
       ack_ptr_psn <= ack_ptr[calc_peer];
       ack_base_psn <= look_base_psn;
-      ack_out <= look_out;
+      // Frames from the base to the sent PSN, at most 256
+      ack_out <= look_sent_low - look_base_psn[OUT_W-1:0];
       ack_psn_next <= calc_psn + 24'd1;
     end
     case (ack_state)

@@ -27,6 +27,11 @@ module mr_rel_ring #(
 
     output wire [NUM_PEERS-1:0] rel_window_open,
 
+    // New REQ frames on the wire
+    input wire              sent_valid,
+    input wire [PEER_W-1:0] sent_peer,
+    input wire [      23:0] sent_psn,
+
     // RESP check
     input  wire              s_rchk_valid,
     output wire              s_rchk_ready,
@@ -43,7 +48,7 @@ module mr_rel_ring #(
     // Peer state for the ACK engine
     input  wire [PEER_W-1:0] ack_look_peer,
     output wire [      23:0] ack_look_base_psn,
-    output wire [ OUT_W-1:0] ack_look_out,
+    output wire [ OUT_W-1:0] ack_look_sent_low,
 
     // Descriptor reads of the ACK engine
     input  wire              ack_rd_req,
@@ -108,6 +113,7 @@ module mr_rel_ring #(
   // Per-peer state
   reg     [           23:0] next_psn                          [0:NUM_PEERS-1];
   reg     [           23:0] base_psn                          [0:NUM_PEERS-1];
+  reg     [           23:0] sent_psn_reg                      [0:NUM_PEERS-1];
   reg     [      OUT_W-1:0] out_count                         [0:NUM_PEERS-1];
   reg     [      OUT_W-1:0] answered_count                    [0:NUM_PEERS-1];
   reg     [  NUM_PEERS-1:0] down_flag_reg;
@@ -174,6 +180,7 @@ module mr_rel_ring #(
   reg  [      23:0] dq_psn;
   reg  [      23:0] dq_dist;
   reg  [ OUT_W-1:0] dq_out;
+  reg  [      23:0] dq_sent_out;
   reg               dq_kill;
   reg               bypass_hit;
   reg  [DESC_W-1:0] bypass_data;
@@ -193,7 +200,7 @@ module mr_rel_ring #(
 
   // Peer state of the ACK engine
   assign ack_look_base_psn = base_psn[ack_look_peer];
-  assign ack_look_out = out_count[ack_look_peer];
+  assign ack_look_sent_low = sent_psn_reg[ack_look_peer][OUT_W-1:0];
 
   // Down scan registers
   reg [       1:0] dn_state;
@@ -288,6 +295,7 @@ module mr_rel_ring #(
     dq_psn <= rq_psn;
     dq_dist <= rq_psn - base_psn[rq_peer];
     dq_out <= out_count[rq_peer];
+    dq_sent_out <= sent_psn_reg[rq_peer] - base_psn[rq_peer];
     dq_kill <= peer_open_valid && (open_peer == rq_peer);
     bypass_hit <= desc_wr_en && (desc_wr_addr == desc_rd_addr);
     bypass_data <= desc_wr_data;
@@ -301,12 +309,15 @@ module mr_rel_ring #(
   wire dq_dead = dq_kill || (peer_open_valid && (open_peer == dq_peer));
   wire dq_at_base = (dq_psn == base_psn[dq_peer]);
   wire dq_live = dq_valid && dq_in_window && !dq_dead;
+  // Only frames below the sent PSN can be answered or acknowledged
+  wire dq_in_sent = (dq_dist < dq_sent_out);
+  wire dq_live_sent = dq_live && dq_in_sent;
 
-  wire rchk_answer = dq_live && (dq_op == OP_RCHK) && (dq_state == ST_OPEN) && dq_has_resp;
+  wire rchk_answer = dq_live_sent && (dq_op == OP_RCHK) && (dq_state == ST_OPEN) && dq_has_resp;
   wire rchk_dup = dq_live && (dq_op == OP_RCHK) &&
       ((dq_state == ST_ANSWERED) || (dq_state == ST_RETIRED));
   wire land_retire = dq_live && (dq_op == OP_LAND) && (dq_state == ST_ANSWERED);
-  wire ack_retire = dq_live && (dq_op == OP_ACK) && (dq_state == ST_OPEN) && !dq_has_resp;
+  wire ack_retire = dq_live_sent && (dq_op == OP_ACK) && (dq_state == ST_OPEN) && !dq_has_resp;
   wire down_retire = dq_live && (dq_op == OP_DOWN) && (dq_state == ST_OPEN);
   wire dq_retire = land_retire || ack_retire || down_retire;
   wire adv_free = dq_live && (dq_op == OP_ADV) && dq_at_base && (dq_state == ST_RETIRED);
@@ -390,6 +401,24 @@ module mr_rel_ring #(
         if (land_retire && (dq_peer == p[PEER_W-1:0])) begin
           answered_count[p] <= answered_count[p] - 1'b1;
         end
+      end
+    end
+  end
+
+  // Sent PSN per peer
+  // Move the sent PSN along with a base that passes it, which only frames
+  // retired by a down scan do, so base to sent never goes negative.
+  wire [23:0] sent_psn_next = sent_psn + 24'd1;
+  wire dq_base_at_sent = (base_psn[dq_peer] == sent_psn_reg[dq_peer]);
+
+  always @(posedge clk) begin
+    for (p = 0; p < NUM_PEERS; p = p + 1) begin
+      if (rst || (peer_open_valid && (open_peer == p[PEER_W-1:0]))) begin
+        sent_psn_reg[p] <= OPEN_PSN;
+      end else if (sent_valid && (sent_peer == p[PEER_W-1:0])) begin
+        sent_psn_reg[p] <= sent_psn_next;
+      end else if (dq_advance && dq_base_at_sent && (dq_peer == p[PEER_W-1:0])) begin
+        sent_psn_reg[p] <= sent_psn_reg[p] + 24'd1;
       end
     end
   end

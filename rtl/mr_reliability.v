@@ -110,10 +110,33 @@ module mr_reliability #(
   localparam integer PEER_W = (NUM_PEERS > 1) ? $clog2(NUM_PEERS) : 1;
   localparam integer OUT_W = 9;
 
+  // Register the sent reports of the TX arbiter
+  reg              sent_valid_reg;
+  reg [PEER_W-1:0] sent_peer_reg;
+  reg [      23:0] sent_psn_reg;
+  reg              sent_retx_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sent_valid_reg <= 1'b0;
+      sent_retx_reg  <= 1'b0;
+    end else begin
+      sent_valid_reg <= s_sent_valid;
+      sent_retx_reg  <= s_sent_retx;
+    end
+  end
+
+  always @(posedge clk) begin
+    sent_peer_reg <= s_sent_peer[PEER_W-1:0];
+    sent_psn_reg  <= s_sent_psn;
+  end
+
+  wire              sent_new_valid = sent_valid_reg && !sent_retx_reg;
+
   // Descriptor ring
   wire [PEER_W-1:0] ack_look_peer;
   wire [      23:0] ack_look_base_psn;
-  wire [ OUT_W-1:0] ack_look_out;
+  wire [ OUT_W-1:0] ack_look_sent_low;
   wire              ack_rd_req;
   wire              ack_rd_grant;
   wire [PEER_W-1:0] ack_rd_peer;
@@ -151,6 +174,9 @@ module mr_reliability #(
       .s_frm_flush(s_frm_flush),
       .s_frm_psn(s_frm_psn),
       .rel_window_open(rel_window_open),
+      .sent_valid(sent_new_valid),
+      .sent_peer(sent_peer_reg),
+      .sent_psn(sent_psn_reg),
       .s_rchk_valid(s_rchk_valid),
       .s_rchk_ready(s_rchk_ready),
       .s_rchk_peer(s_rchk_peer[PEER_W-1:0]),
@@ -162,7 +188,7 @@ module mr_reliability #(
       .land_done_psn(land_done_psn),
       .ack_look_peer(ack_look_peer),
       .ack_look_base_psn(ack_look_base_psn),
-      .ack_look_out(ack_look_out),
+      .ack_look_sent_low(ack_look_sent_low),
       .ack_rd_req(ack_rd_req),
       .ack_rd_grant(ack_rd_grant),
       .ack_rd_peer(ack_rd_peer),
@@ -201,7 +227,7 @@ module mr_reliability #(
       .s_ack_sack(s_ack_sack),
       .look_peer(ack_look_peer),
       .look_base_psn(ack_look_base_psn),
-      .look_out(ack_look_out),
+      .look_sent_low(ack_look_sent_low),
       .rd_req(ack_rd_req),
       .rd_grant(ack_rd_grant),
       .rd_peer(ack_rd_peer),
@@ -262,25 +288,24 @@ module mr_reliability #(
           !land_done_valid;
     end
   end
-  assign rel_idle = idle_reg;
+  assign rel_idle         = idle_reg;
 
   // Retransmission, timers and credit windows come in a later release
-  assign hw_down_valid  = 1'b0;
-  assign hw_down_index  = 8'd0;
-  assign cnt_retransmit = 1'b0;
-  assign cnt_timeout    = 1'b0;
-  assign m_retx_valid   = 1'b0;
-  assign m_retx_peer    = 8'd0;
-  assign m_retx_psn     = 24'd0;
+  assign hw_down_valid    = 1'b0;
+  assign hw_down_index    = 8'd0;
+  assign cnt_retransmit   = sent_valid_reg && sent_retx_reg;
+  assign cnt_timeout      = 1'b0;
+  assign m_retx_valid     = 1'b0;
+  assign m_retx_peer      = 8'd0;
+  assign m_retx_psn       = 24'd0;
   assign m_retx_head_slot = {SLOT_W{1'b0}};
-  assign m_retx_count   = 7'd0;
+  assign m_retx_count     = 7'd0;
 
   // Inputs kept for the later release
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = &{1'b0, cfg_rto, cfg_retry_limit, cfg_credit_max, cfg_credit_period,
       s_ack_throttle, s_ack_nak, s_ack_peer, s_ack_nak_psn, peer_open_index, peer_down_index,
-      s_rchk_peer, land_done_peer, m_retx_ready, s_sent_valid, s_sent_peer, s_sent_psn,
-      s_sent_retx};
+      s_rchk_peer, land_done_peer, m_retx_ready, s_sent_peer};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

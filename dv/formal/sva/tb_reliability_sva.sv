@@ -22,6 +22,7 @@ module tb_reliability_sva;
   logic [           7:0] s_sent_peer = 8'd0;
   logic [          23:0] s_sent_psn = 24'd0;
   logic                  s_sent_retx = 1'b0;
+  int                    sent_pct;
   logic [          23:0] cfg_rto;
   logic [           3:0] cfg_retry_limit;
   logic [           8:0] cfg_credit_max;
@@ -161,6 +162,21 @@ module tb_reliability_sva;
     end
   endtask
 
+  // Send the oldest formed frame of a peer now and then. A report may repeat
+  // while the sent PSN is still on its way, which moves it to the same value.
+  task automatic sends();
+    int p;
+    p = $urandom_range(NUM_PEERS - 1);
+    s_sent_valid = 1'b0;
+    if ($urandom_range(99) < sent_pct &&
+        dut.u_ring.sent_psn_reg[p] != dut.u_ring.next_psn[p]) begin
+      s_sent_valid = 1'b1;
+      s_sent_peer = 8'(p);
+      s_sent_psn = dut.u_ring.sent_psn_reg[p];
+      s_sent_retx = 1'b0;
+    end
+  endtask
+
   // Land answered frames, answer walks, change peer state now and then
   task automatic lands_walks_peers();
     int pick;
@@ -203,6 +219,7 @@ module tb_reliability_sva;
   always @(negedge clk) begin
     if (!rst) begin
       frames_and_acks();
+      sends();
       lands_walks_peers();
     end
   end
@@ -223,6 +240,7 @@ module tb_reliability_sva;
 
   initial begin
     cfg_rto = 24'd1000;
+    sent_pct = 60;
     cfg_retry_limit = 4'd3;
     cfg_credit_max = 9'd64;
     cfg_credit_period = 16'd100;

@@ -76,6 +76,10 @@ module tb_reliability;
   logic cnt_stray_resp;
   logic cnt_retransmit;
   logic cnt_timeout;
+  logic s_sent_valid = 0;
+  logic [7:0] s_sent_peer = 0;
+  logic [23:0] s_sent_psn = 0;
+  logic s_sent_retx = 0;
 
   mr_reliability #(
       .NUM_PEERS(NUM_PEERS),
@@ -113,10 +117,10 @@ module tb_reliability;
       .m_retx_psn(),
       .m_retx_head_slot(),
       .m_retx_count(),
-      .s_sent_valid(1'b0),
-      .s_sent_peer(8'd0),
-      .s_sent_psn(24'd0),
-      .s_sent_retx(1'b0),
+      .s_sent_valid(s_sent_valid),
+      .s_sent_peer(s_sent_peer),
+      .s_sent_psn(s_sent_psn),
+      .s_sent_retx(s_sent_retx),
       .s_ack_valid(s_ack_valid),
       .s_ack_ready(s_ack_ready),
       .s_ack_peer(s_ack_peer),
@@ -167,6 +171,7 @@ module tb_reliability;
 
   // Model of every peer's ring
   logic [23:0] m_next[NUM_PEERS];
+  logic [23:0] m_sent[NUM_PEERS];
   logic [23:0] m_base[NUM_PEERS];
   int m_state[NUM_PEERS][256];
   logic m_resp[NUM_PEERS][256];
@@ -254,7 +259,7 @@ module tb_reliability;
     if (cnt_bad_ack) got_bad_ack++;
     if (cnt_dup_resp) got_dup++;
     if (cnt_stray_resp) got_stray++;
-    check(!hw_down_valid && !cnt_retransmit && !cnt_timeout, "retransmission outputs stay low");
+    if (!rst) check(!hw_down_valid && !cnt_timeout, "retransmission outputs stay low");
   end
 
   // Retire one model frame
@@ -273,6 +278,7 @@ module tb_reliability;
   task automatic model_advance(input int peer);
     while (m_base[peer] != m_next[peer] && m_state[peer][m_base[peer][7:0]] == M_RETIRED) begin
       m_state[peer][m_base[peer][7:0]] = 0;
+      if (m_sent[peer] == m_base[peer]) m_sent[peer] = m_sent[peer] + 1;
       m_base[peer] = m_base[peer] + 1;
     end
   endtask
@@ -295,6 +301,13 @@ module tb_reliability;
   function automatic bit in_window(input int peer, input logic [23:0] psn);
     logic [23:0] d = psn - m_base[peer];
     logic [23:0] n = m_next[peer] - m_base[peer];
+    return d < n;
+  endfunction
+
+  // Frames below the sent PSN
+  function automatic bit in_sent(input int peer, input logic [23:0] psn);
+    logic [23:0] d = psn - m_base[peer];
+    logic [23:0] n = m_sent[peer] - m_base[peer];
     return d < n;
   endfunction
 
@@ -345,7 +358,7 @@ module tb_reliability;
 
   // Frame from the packer
   task automatic send_frame(input int peer, input int count, input int records, input bit flush,
-                            input bit peer_is_down = 0);
+                            input bit peer_is_down = 0, input bit hold = 0);
     int head = next_slot;
     int index;
     for (int k = 0; k < count; k++) begin
@@ -387,12 +400,30 @@ module tb_reliability;
     end
     falling_edge();
     s_frm_valid = 0;
+    if (!flush && !peer_is_down && !hold) send_held(peer);
+  endtask
+
+  // The MAC takes the first beat of every formed frame not yet sent
+  task automatic send_held(input int peer);
+    while (m_sent[peer] != m_next[peer]) begin
+      falling_edge();
+      s_sent_valid = 1;
+      s_sent_peer  = peer[7:0];
+      s_sent_psn   = m_sent[peer];
+      s_sent_retx  = 0;
+      @(posedge clk);
+      falling_edge();
+      s_sent_valid = 0;
+      m_sent[peer] = m_sent[peer] + 1;
+    end
+    repeat (2) @(posedge clk);
   endtask
 
   // ACK fields from the parser, without waiting for the engine to finish
   task automatic issue_ack(input int peer, input logic [23:0] psn, input logic [63:0] sack);
     logic [23:0] d = psn - m_base[peer];
-    logic [23:0] n = m_next[peer] - m_base[peer];
+    logic [23:0] n = m_sent[peer] - m_base[peer];
+    bit beyond = 0;
     falling_edge();
     s_ack_valid = 1;
     s_ack_peer  = peer[7:0];
@@ -409,11 +440,13 @@ module tb_reliability;
       end
       for (int i = 0; i < 64; i++) begin
         logic [23:0] q = psn + 1 + i;
-        if (sack[i] && in_window(
+        if (sack[i] && !in_sent(peer, q)) beyond = 1;
+        if (sack[i] && in_sent(
                 peer, q
             ) && m_state[peer][q[7:0]] == M_OPEN && !m_resp[peer][q[7:0]])
           model_retire(peer, q[7:0], ST_OK);
       end
+      if (beyond) exp_bad_ack++;
     end
     falling_edge();
     s_ack_valid = 0;
@@ -428,7 +461,7 @@ module tb_reliability;
   // Expected RESP check result: 0 ok, 1 dup, 2 stray
   function automatic int rchk_expect(input int peer, input logic [23:0] psn);
     int index = psn[7:0];
-    if (!in_window(peer, psn)) return 2;
+    if (!in_sent(peer, psn)) return 2;
     if (m_state[peer][index] == M_OPEN && m_resp[peer][index]) return 0;
     if (m_state[peer][index] == M_ANSWERED || m_state[peer][index] == M_RETIRED) return 1;
     return 2;
@@ -510,6 +543,7 @@ module tb_reliability;
     peer_open_valid = 0;
     m_next[peer] = OPEN_PSN;
     m_base[peer] = OPEN_PSN;
+    m_sent[peer] = OPEN_PSN;
     for (int i = 0; i < 256; i++) m_state[peer][i] = 0;
     @(posedge clk);
   endtask
@@ -681,6 +715,8 @@ module tb_reliability;
   initial begin
     logic [23:0] answered_psn;
     logic [23:0] answered_psn2;
+    int bad0;
+    logic [23:0] held_psn;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       slot_expect[s] = -1;
       slot_busy[s] = 0;
@@ -690,6 +726,7 @@ module tb_reliability;
     for (int p = 0; p < NUM_PEERS; p++) begin
       m_next[p] = OPEN_PSN;
       m_base[p] = OPEN_PSN;
+      m_sent[p] = OPEN_PSN;
       exp_credit[p] = 0;
       got_credit[p] = 0;
       for (int i = 0; i < 256; i++) m_state[p][i] = 0;
@@ -738,12 +775,36 @@ module tb_reliability;
 
     // ACKs outside the window
     $display("tb_reliability: ACKs outside the window");
+    bad0 = exp_bad_ack;
     send_ack(0, m_next[0] + 1, 64'hFFFF_FFFF_FFFF_FFFF);
     send_ack(0, m_next[0] + 24'h800000, 64'd1);
     send_ack(0, OPEN_PSN + 2, 64'hFF);
     send_ack(0, OPEN_PSN, 64'd0);
     compare_all("bad ack");
-    check(exp_bad_ack == 4, "four ACKs counted bad");
+    check(exp_bad_ack - bad0 == 4, "four ACKs counted bad");
+
+    // Frames formed but held behind a fence
+    $display("tb_reliability: ACKs and SACK bits beyond the sent PSN");
+    send_ack(2, m_next[2], 64'd0);
+    held_psn = m_next[2];
+    send_frame(2, 1, 0, 0);
+    send_frame(2, 2, 0, 0, 0, 1);
+    send_frame(2, 1, 1, 0, 0, 1);
+    bad0 = exp_bad_ack;
+    send_ack(2, m_next[2], 64'd0);
+    send_ack(2, held_psn + 2, 64'd0);
+    send_ack(2, held_psn, 64'b11);
+    resp_check(2, held_psn + 2);
+    compare_all("beyond sent");
+    check(exp_bad_ack - bad0 == 3, "ACKs and SACK bits beyond the sent PSN counted");
+    check(m_state[2][held_psn[7:0]+8'd1] == M_OPEN, "held frame stays open");
+    send_held(2);
+    send_ack(2, held_psn, 64'b1);
+    resp_check(2, held_psn + 2);
+    check(m_state[2][held_psn[7:0]+8'd1] == M_RETIRED, "sent frame retires by SACK");
+    land(2, held_psn + 2);
+    send_ack(2, m_next[2], 64'd0);
+    compare_all("beyond sent drained");
 
     // RESP checks and landing
     $display("tb_reliability: RESP check and landing");
