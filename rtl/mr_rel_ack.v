@@ -29,6 +29,14 @@ module mr_rel_ack #(
     output wire [PEER_W-1:0] rd_peer,
     output wire [      23:0] rd_psn,
 
+    // Fast retransmission rounds
+    output wire                 fast_valid,
+    input  wire                 fast_ready,
+    output wire [   PEER_W-1:0] fast_peer,
+    output wire [         23:0] fast_psn,
+    output wire [         64:0] fast_mask,
+    input  wire [NUM_PEERS-1:0] fast_blocked,
+
     output wire ack_idle,
     output wire cnt_bad_ack
 );
@@ -39,6 +47,7 @@ module mr_rel_ack #(
   localparam [2:0] A_CALC2 = 3'd2;
   localparam [2:0] A_CUM = 3'd4;
   localparam [2:0] A_SACK = 3'd5;
+  localparam [2:0] A_FAST = 3'd6;
 
   integer              p;
 
@@ -61,6 +70,8 @@ module mr_rel_ack #(
   reg     [      23:0] ack_scan_psn;
   reg     [ OUT_W-1:0] ack_scan_left;
   reg                  bad_ack_reg;
+  reg     [      64:0] fast_mask_reg;
+  reg                  fast_go_reg;
 
   // Lowest set bit of a 64-bit mask
   function [5:0] first_set64;
@@ -141,7 +152,11 @@ module mr_rel_ack #(
             ack_state <= A_SACK;
         end
         A_SACK: begin
-          if (ack_abort || (ack_sack == 64'd0)) ack_state <= A_IDLE;
+          if (ack_abort) ack_state <= A_IDLE;
+          else if (ack_sack == 64'd0) ack_state <= fast_go_reg ? A_FAST : A_IDLE;
+        end
+        A_FAST: begin
+          if (ack_abort || fast_ready) ack_state <= A_IDLE;
         end
         default: ack_state <= A_IDLE;
       endcase
@@ -193,6 +208,33 @@ module mr_rel_ack #(
       end
     end
   end
+
+  // Fast retransmission round
+  // Mark the frame at the ACK PSN and every frame below the highest SACK bit
+  // whose own bit is clear. The SACK bits are already limited to sent frames.
+  reg [63:0] sack_below_top;
+  always @(*) begin
+    sack_below_top = ack_sack;
+    sack_below_top = sack_below_top | (sack_below_top >> 1);
+    sack_below_top = sack_below_top | (sack_below_top >> 2);
+    sack_below_top = sack_below_top | (sack_below_top >> 4);
+    sack_below_top = sack_below_top | (sack_below_top >> 8);
+    sack_below_top = sack_below_top | (sack_below_top >> 16);
+    sack_below_top = sack_below_top | (sack_below_top >> 32);
+    sack_below_top = sack_below_top >> 1;
+  end
+
+  always @(posedge clk) begin
+    if (ack_state == A_CUM) begin
+      fast_mask_reg <= {~ack_sack & sack_below_top, 1'b1};
+      fast_go_reg   <= (ack_sack != 64'd0) && !fast_blocked[ack_peer];
+    end
+  end
+
+  assign fast_valid = (ack_state == A_FAST) && !ack_abort;
+  assign fast_peer = ack_peer;
+  assign fast_psn = ack_psn;
+  assign fast_mask = fast_mask_reg;
 
   assign ack_idle = (ack_state == A_IDLE);
   assign cnt_bad_ack = bad_ack_reg;

@@ -13,6 +13,7 @@ module mr_rel_retire #(
     input  wire [       1:0] ret_push_epoch,
     input  wire [       7:0] ret_push_peer,
     input  wire              ret_push_down,
+    input  wire              ret_push_retry,
     output wire              ret_room,
 
     // Slot walks
@@ -56,7 +57,8 @@ module mr_rel_retire #(
   localparam integer R_EPOCH = R_RESP + MR_REC_CNT_W;
   localparam integer R_PEER = R_EPOCH + MR_FEPOCH_W;
   localparam integer R_DOWN = R_PEER + 8;
-  localparam integer RET_W = R_DOWN + 1;
+  localparam integer R_RETRY = R_DOWN + 1;
+  localparam integer RET_W = R_RETRY + 1;
   localparam integer RET_ADDR_W = 4;
   localparam integer RET_DEPTH = 1 << RET_ADDR_W;
   localparam integer RET_ROOM_MAX = RET_DEPTH - 3;
@@ -81,6 +83,7 @@ module mr_rel_retire #(
   assign ret_push_data[R_EPOCH+:MR_FEPOCH_W] = ret_push_epoch;
   assign ret_push_data[R_PEER+:8] = ret_push_peer;
   assign ret_push_data[R_DOWN] = ret_push_down;
+  assign ret_push_data[R_RETRY] = ret_push_retry;
 
   mr_fifo #(
       .WIDTH (RET_W),
@@ -109,6 +112,7 @@ module mr_rel_retire #(
   reg [1:0] walk_epoch;
   reg [7:0] walk_peer;
   reg walk_down;
+  reg walk_retry;
   reg retired_valid_reg;
   reg [1:0] retired_epoch_reg;
   reg [6:0] retired_count_reg;
@@ -143,6 +147,7 @@ module mr_rel_retire #(
       walk_epoch <= walk_entry[R_EPOCH+:MR_FEPOCH_W];
       walk_peer  <= walk_entry[R_PEER+:8];
       walk_down  <= walk_entry[R_DOWN];
+      walk_retry <= walk_entry[R_RETRY];
     end
   end
 
@@ -195,7 +200,8 @@ module mr_rel_retire #(
   assign m_done_valid = (walk_state == K_BEATS) && s_walk_valid;
   assign s_walk_ready = (walk_state == K_BEATS) && m_done_ready;
   assign m_done_slot = s_walk_slot;
-  assign m_done_status = walk_down ? MR_ST_PEER_DOWN : MR_ST_OK;
+  assign m_done_status = !walk_down ? MR_ST_OK :
+      walk_retry ? MR_ST_RETRY_EXCEEDED : MR_ST_PEER_DOWN;
   assign retired_valid = retired_valid_reg;
   assign retired_epoch = retired_epoch_reg;
   assign retired_count = retired_count_reg;

@@ -25,7 +25,8 @@ module mr_rel_ring #(
     input  wire              s_frm_flush,
     output wire [      23:0] s_frm_psn,
 
-    output wire [NUM_PEERS-1:0] rel_window_open,
+    output wire [  NUM_PEERS-1:0] rel_window_open,
+    input  wire [9*NUM_PEERS-1:0] credit_window,
 
     // New REQ frames on the wire
     input wire              sent_valid,
@@ -56,6 +57,32 @@ module mr_rel_ring #(
     input  wire [PEER_W-1:0] ack_rd_peer,
     input  wire [      23:0] ack_rd_psn,
 
+    // Descriptor reads of the retransmit queue
+    input  wire              retx_rd_req,
+    output wire              retx_rd_grant,
+    input  wire [PEER_W-1:0] retx_rd_peer,
+    input  wire [      23:0] retx_rd_psn,
+    input  wire              retx_rd_timeout,
+    output wire              retx_res_valid,
+    output wire              retx_res_send,
+    output wire [PEER_W-1:0] retx_res_peer,
+    output wire [      23:0] retx_res_psn,
+    output wire [SLOT_W-1:0] retx_res_head,
+    output wire [       6:0] retx_res_count,
+    output wire              retx_res_timeout,
+
+    // Deadline events and look-ups
+    output wire                 tmr_sent_valid,
+    output wire [   PEER_W-1:0] tmr_sent_peer,
+    output wire                 tmr_adv_valid,
+    output wire [   PEER_W-1:0] tmr_adv_peer,
+    input  wire [   PEER_W-1:0] exp_look_peer,
+    output wire [         23:0] exp_look_base_psn,
+    output wire                 exp_look_any_sent,
+    input  wire [   PEER_W-1:0] adv_look_peer,
+    output wire                 adv_look_any_sent,
+    input  wire [NUM_PEERS-1:0] retry_exceeded,
+
     // Frames to retire
     output wire              ret_push_valid,
     output wire [SLOT_W-1:0] ret_push_head,
@@ -64,6 +91,7 @@ module mr_rel_ring #(
     output wire [       1:0] ret_push_epoch,
     output wire [       7:0] ret_push_peer,
     output wire              ret_push_down,
+    output wire              ret_push_retry,
     input  wire              ret_room,
 
     output wire [NUM_PEERS-1:0] peer_answered_busy,
@@ -99,6 +127,7 @@ module mr_rel_ring #(
   localparam [2:0] OP_ACK = 3'd2;
   localparam [2:0] OP_DOWN = 3'd3;
   localparam [2:0] OP_ADV = 3'd4;
+  localparam [2:0] OP_RETX = 3'd5;
 
   localparam integer LAND_ADDR_W = 4;
   localparam integer LAND_DEPTH = 1 << LAND_ADDR_W;
@@ -174,7 +203,10 @@ module mr_rel_ring #(
   reg  [       2:0] rq_op;
   reg  [PEER_W-1:0] rq_peer;
   reg  [      23:0] rq_psn;
+  // Timeout of a retransmit read, retry limit of a down-scan read
+  reg               rq_flag;
   reg               dq_valid;
+  reg               dq_flag;
   reg  [       2:0] dq_op;
   reg  [PEER_W-1:0] dq_peer;
   reg  [      23:0] dq_psn;
@@ -207,6 +239,7 @@ module mr_rel_ring #(
   reg [PEER_W-1:0] dn_peer;
   reg [      23:0] dn_psn;
   reg [ OUT_W-1:0] dn_left;
+  reg              dn_retry;
 
   // Lowest set bit of a peer mask
   function [PEER_W-1:0] first_peer;
@@ -239,21 +272,25 @@ module mr_rel_ring #(
   wire rchk_fire = s_rchk_valid && s_rchk_ready;
   wire grant_land = !frm_wait && !rchk_fire && land_valid && ret_room;
   wire grant_ack = !frm_wait && !rchk_fire && !land_valid && ret_room && ack_rd_req;
-  wire grant_dn = !frm_wait && !rchk_fire && !land_valid && !ack_rd_req && ret_room && dn_rd_req;
-  wire grant_adv = !frm_wait && !rchk_fire && !land_valid && !ack_rd_req && !dn_rd_req &&
-      adv_rd_req;
+  wire grant_retx = !frm_wait && !rchk_fire && !land_valid && !ack_rd_req && retx_rd_req;
+  wire grant_dn = !frm_wait && !rchk_fire && !land_valid && !ack_rd_req && !retx_rd_req &&
+      ret_room && dn_rd_req;
+  wire grant_adv = !frm_wait && !rchk_fire && !land_valid && !ack_rd_req && !retx_rd_req &&
+      !dn_rd_req && adv_rd_req;
   assign land_pop = grant_land;
   assign ack_rd_grant = grant_ack;
+  assign retx_rd_grant = grant_retx;
 
   always @(posedge clk) begin
     if (rst) begin
       rq_valid <= 1'b0;
     end else begin
-      rq_valid <= rchk_fire || grant_land || grant_ack || grant_dn || grant_adv;
+      rq_valid <= rchk_fire || grant_land || grant_ack || grant_retx || grant_dn || grant_adv;
     end
   end
 
   always @(posedge clk) begin
+    rq_flag <= grant_retx ? retx_rd_timeout : dn_retry;
     if (rchk_fire) begin
       rq_op   <= OP_RCHK;
       rq_peer <= s_rchk_peer;
@@ -266,6 +303,10 @@ module mr_rel_ring #(
       rq_op   <= OP_ACK;
       rq_peer <= ack_rd_peer;
       rq_psn  <= ack_rd_psn;
+    end else if (grant_retx) begin
+      rq_op   <= OP_RETX;
+      rq_peer <= retx_rd_peer;
+      rq_psn  <= retx_rd_psn;
     end else if (grant_dn) begin
       rq_op   <= OP_DOWN;
       rq_peer <= dn_peer;
@@ -293,6 +334,7 @@ module mr_rel_ring #(
     dq_op <= rq_op;
     dq_peer <= rq_peer;
     dq_psn <= rq_psn;
+    dq_flag <= rq_flag;
     dq_dist <= rq_psn - base_psn[rq_peer];
     dq_out <= out_count[rq_peer];
     dq_sent_out <= sent_psn_reg[rq_peer] - base_psn[rq_peer];
@@ -350,10 +392,20 @@ module mr_rel_ring #(
   // Retire pushes: a flush frame at once, a ring frame from the decision stage
   assign ret_push_valid = frm_to_retire || dq_retire;
   assign {ret_push_head, ret_push_count, ret_push_resp, ret_push_epoch, ret_push_peer,
-          ret_push_down} = frm_to_retire ?
-      {s_frm_head_slot, s_frm_count, s_frm_resp_records, s_frm_epoch, s_frm_peer, 1'b1} :
+          ret_push_down, ret_push_retry} = frm_to_retire ?
+      {s_frm_head_slot, s_frm_count, s_frm_resp_records, s_frm_epoch, s_frm_peer, 2'b10} :
       {dq_desc[D_HEAD+:SLOT_W], dq_desc[D_COUNT+:MR_REC_CNT_W], dq_desc[D_RESP+:MR_REC_CNT_W],
-       dq_desc[D_EPOCH+:MR_FEPOCH_W], {{(8 - PEER_W) {1'b0}}, dq_peer}, down_retire};
+       dq_desc[D_EPOCH+:MR_FEPOCH_W], {{(8 - PEER_W) {1'b0}}, dq_peer}, down_retire,
+       down_retire && dq_flag};
+
+  // Retransmit read results
+  assign retx_res_valid = dq_valid && (dq_op == OP_RETX);
+  assign retx_res_send = dq_live_sent && (dq_state == ST_OPEN);
+  assign retx_res_peer = dq_peer;
+  assign retx_res_psn = dq_psn;
+  assign retx_res_head = dq_desc[D_HEAD+:SLOT_W];
+  assign retx_res_count = dq_desc[D_COUNT+:MR_REC_CNT_W];
+  assign retx_res_timeout = dq_flag;
 
   // RESP check result
   reg rchk_rvalid_reg;
@@ -404,6 +456,15 @@ module mr_rel_ring #(
       end
     end
   end
+
+  // Deadline events: a new frame sent with no sent frame unretired, and base advances
+  assign tmr_sent_valid = sent_valid && (base_psn[sent_peer] == sent_psn_reg[sent_peer]);
+  assign tmr_sent_peer = sent_peer;
+  assign tmr_adv_valid = dq_advance;
+  assign tmr_adv_peer = dq_peer;
+  assign exp_look_base_psn = base_psn[exp_look_peer];
+  assign exp_look_any_sent = (base_psn[exp_look_peer] != sent_psn_reg[exp_look_peer]);
+  assign adv_look_any_sent = (base_psn[adv_look_peer] != sent_psn_reg[adv_look_peer]);
 
   // Sent PSN per peer
   // Move the sent PSN along with a base that passes it, which only frames
@@ -474,8 +535,9 @@ module mr_rel_ring #(
     case (dn_state)
       DN_IDLE: dn_peer <= first_peer(scan_req_reg);
       DN_CALC: begin
-        dn_psn  <= base_psn[dn_peer];
-        dn_left <= out_count[dn_peer];
+        dn_psn   <= base_psn[dn_peer];
+        dn_left  <= out_count[dn_peer];
+        dn_retry <= retry_exceeded[dn_peer];
       end
       DN_SCAN: begin
         if (grant_dn) begin
@@ -494,7 +556,7 @@ module mr_rel_ring #(
   always @(*) begin
     any_out = 1'b0;
     for (p = 0; p < NUM_PEERS; p = p + 1) begin
-      window_open[p] = (out_count[p] < 9'd255);
+      window_open[p] = (out_count[p] < 9'd255) && (out_count[p] < credit_window[9*p+:9]);
       answered_busy[p] = (answered_count[p] != {OUT_W{1'b0}}) || scan_req_reg[p] ||
           ((dn_state != DN_IDLE) && (dn_peer == p[PEER_W-1:0])) ||
           (rq_valid && (rq_op == OP_DOWN) && (rq_peer == p[PEER_W-1:0])) ||

@@ -131,25 +131,57 @@ module mr_reliability #(
     sent_psn_reg  <= s_sent_psn;
   end
 
-  wire              sent_new_valid = sent_valid_reg && !sent_retx_reg;
+  wire                   sent_new_valid = sent_valid_reg && !sent_retx_reg;
+
+  // Retransmission signals between the ring, the ACK engine and the retransmit queue
+  wire                   retx_rd_req;
+  wire                   retx_rd_grant;
+  wire [     PEER_W-1:0] retx_rd_peer;
+  wire [           23:0] retx_rd_psn;
+  wire                   retx_rd_timeout;
+  wire                   retx_res_valid;
+  wire                   retx_res_send;
+  wire [     PEER_W-1:0] retx_res_peer;
+  wire [           23:0] retx_res_psn;
+  wire [     SLOT_W-1:0] retx_res_head;
+  wire [            6:0] retx_res_count;
+  wire                   retx_res_timeout;
+  wire                   tmr_sent_valid;
+  wire [     PEER_W-1:0] tmr_sent_peer;
+  wire                   tmr_adv_valid;
+  wire [     PEER_W-1:0] tmr_adv_peer;
+  wire [     PEER_W-1:0] exp_look_peer;
+  wire [           23:0] exp_look_base_psn;
+  wire                   exp_look_any_sent;
+  wire [     PEER_W-1:0] adv_look_peer;
+  wire                   adv_look_any_sent;
+  wire [  NUM_PEERS-1:0] retry_exceeded;
+  wire                   fast_valid;
+  wire                   fast_ready;
+  wire [     PEER_W-1:0] fast_peer;
+  wire [           23:0] fast_psn;
+  wire [           64:0] fast_mask;
+  wire [  NUM_PEERS-1:0] fast_blocked;
+  wire [9*NUM_PEERS-1:0] credit_window;
 
   // Descriptor ring
-  wire [PEER_W-1:0] ack_look_peer;
-  wire [      23:0] ack_look_base_psn;
-  wire [ OUT_W-1:0] ack_look_sent_low;
-  wire              ack_rd_req;
-  wire              ack_rd_grant;
-  wire [PEER_W-1:0] ack_rd_peer;
-  wire [      23:0] ack_rd_psn;
-  wire              ret_push_valid;
-  wire [SLOT_W-1:0] ret_push_head;
-  wire [       6:0] ret_push_count;
-  wire [       6:0] ret_push_resp;
-  wire [       1:0] ret_push_epoch;
-  wire [       7:0] ret_push_peer;
-  wire              ret_push_down;
-  wire              ret_room;
-  wire              ring_idle;
+  wire [     PEER_W-1:0] ack_look_peer;
+  wire [           23:0] ack_look_base_psn;
+  wire [      OUT_W-1:0] ack_look_sent_low;
+  wire                   ack_rd_req;
+  wire                   ack_rd_grant;
+  wire [     PEER_W-1:0] ack_rd_peer;
+  wire [           23:0] ack_rd_psn;
+  wire                   ret_push_valid;
+  wire [     SLOT_W-1:0] ret_push_head;
+  wire [            6:0] ret_push_count;
+  wire [            6:0] ret_push_resp;
+  wire [            1:0] ret_push_epoch;
+  wire [            7:0] ret_push_peer;
+  wire                   ret_push_down;
+  wire                   ret_push_retry;
+  wire                   ret_room;
+  wire                   ring_idle;
 
   mr_rel_ring #(
       .NUM_PEERS(NUM_PEERS),
@@ -174,6 +206,7 @@ module mr_reliability #(
       .s_frm_flush(s_frm_flush),
       .s_frm_psn(s_frm_psn),
       .rel_window_open(rel_window_open),
+      .credit_window(credit_window),
       .sent_valid(sent_new_valid),
       .sent_peer(sent_peer_reg),
       .sent_psn(sent_psn_reg),
@@ -193,6 +226,28 @@ module mr_reliability #(
       .ack_rd_grant(ack_rd_grant),
       .ack_rd_peer(ack_rd_peer),
       .ack_rd_psn(ack_rd_psn),
+      .retx_rd_req(retx_rd_req),
+      .retx_rd_grant(retx_rd_grant),
+      .retx_rd_peer(retx_rd_peer),
+      .retx_rd_psn(retx_rd_psn),
+      .retx_rd_timeout(retx_rd_timeout),
+      .retx_res_valid(retx_res_valid),
+      .retx_res_send(retx_res_send),
+      .retx_res_peer(retx_res_peer),
+      .retx_res_psn(retx_res_psn),
+      .retx_res_head(retx_res_head),
+      .retx_res_count(retx_res_count),
+      .retx_res_timeout(retx_res_timeout),
+      .tmr_sent_valid(tmr_sent_valid),
+      .tmr_sent_peer(tmr_sent_peer),
+      .tmr_adv_valid(tmr_adv_valid),
+      .tmr_adv_peer(tmr_adv_peer),
+      .exp_look_peer(exp_look_peer),
+      .exp_look_base_psn(exp_look_base_psn),
+      .exp_look_any_sent(exp_look_any_sent),
+      .adv_look_peer(adv_look_peer),
+      .adv_look_any_sent(adv_look_any_sent),
+      .retry_exceeded(retry_exceeded),
       .ret_push_valid(ret_push_valid),
       .ret_push_head(ret_push_head),
       .ret_push_count(ret_push_count),
@@ -200,6 +255,7 @@ module mr_reliability #(
       .ret_push_epoch(ret_push_epoch),
       .ret_push_peer(ret_push_peer),
       .ret_push_down(ret_push_down),
+      .ret_push_retry(ret_push_retry),
       .ret_room(ret_room),
       .peer_answered_busy(peer_answered_busy),
       .ring_idle(ring_idle),
@@ -232,6 +288,12 @@ module mr_reliability #(
       .rd_grant(ack_rd_grant),
       .rd_peer(ack_rd_peer),
       .rd_psn(ack_rd_psn),
+      .fast_valid(fast_valid),
+      .fast_ready(fast_ready),
+      .fast_peer(fast_peer),
+      .fast_psn(fast_psn),
+      .fast_mask(fast_mask),
+      .fast_blocked(fast_blocked),
       .ack_idle(ack_idle),
       .cnt_bad_ack(cnt_bad_ack)
   );
@@ -252,6 +314,7 @@ module mr_reliability #(
       .ret_push_epoch(ret_push_epoch),
       .ret_push_peer(ret_push_peer),
       .ret_push_down(ret_push_down),
+      .ret_push_retry(ret_push_retry),
       .ret_room(ret_room),
       .m_walk_valid(m_walk_valid),
       .m_walk_ready(m_walk_ready),
@@ -278,34 +341,129 @@ module mr_reliability #(
       .retire_idle(retire_idle)
   );
 
+  // Deadlines
+  wire              arm_valid;
+  wire [PEER_W-1:0] arm_peer;
+  wire              disarm_valid;
+  wire [PEER_W-1:0] disarm_peer;
+  wire              exp_valid;
+  wire              exp_ready;
+  wire [PEER_W-1:0] exp_peer;
+  wire              wheel_idle;
+
+  mr_timer_wheel #(
+      .NUM_PEERS(NUM_PEERS),
+      .PEER_W(PEER_W)
+  ) u_wheel (
+      .clk(clk),
+      .rst(rst),
+      .cfg_rto(cfg_rto),
+      .arm_valid(arm_valid),
+      .arm_peer(arm_peer),
+      .disarm_valid(disarm_valid),
+      .disarm_peer(disarm_peer),
+      .m_exp_valid(exp_valid),
+      .m_exp_ready(exp_ready),
+      .m_exp_peer(exp_peer),
+      .wheel_idle(wheel_idle)
+  );
+
+  // Timeouts, fast retransmission and the retransmit queue
+  wire retx_idle;
+
+  mr_rel_retx #(
+      .NUM_PEERS(NUM_PEERS),
+      .PEER_W(PEER_W),
+      .SLOT_W(SLOT_W)
+  ) u_retx (
+      .clk(clk),
+      .rst(rst),
+      .cfg_rto(cfg_rto),
+      .cfg_retry_limit(cfg_retry_limit),
+      .peer_open_valid(peer_open_valid),
+      .peer_open_index(peer_open_index[PEER_W-1:0]),
+      .peer_down_valid(peer_down_valid),
+      .peer_down_index(peer_down_index[PEER_W-1:0]),
+      .tmr_sent_valid(tmr_sent_valid),
+      .tmr_sent_peer(tmr_sent_peer),
+      .tmr_adv_valid(tmr_adv_valid),
+      .tmr_adv_peer(tmr_adv_peer),
+      .exp_look_peer(exp_look_peer),
+      .exp_look_base_psn(exp_look_base_psn),
+      .exp_look_any_sent(exp_look_any_sent),
+      .adv_look_peer(adv_look_peer),
+      .adv_look_any_sent(adv_look_any_sent),
+      .arm_valid(arm_valid),
+      .arm_peer(arm_peer),
+      .disarm_valid(disarm_valid),
+      .disarm_peer(disarm_peer),
+      .s_exp_valid(exp_valid),
+      .s_exp_ready(exp_ready),
+      .s_exp_peer(exp_peer),
+      .fast_valid(fast_valid),
+      .fast_ready(fast_ready),
+      .fast_peer(fast_peer),
+      .fast_psn(fast_psn),
+      .fast_mask(fast_mask),
+      .fast_blocked(fast_blocked),
+      .rd_req(retx_rd_req),
+      .rd_grant(retx_rd_grant),
+      .rd_peer(retx_rd_peer),
+      .rd_psn(retx_rd_psn),
+      .rd_timeout(retx_rd_timeout),
+      .res_valid(retx_res_valid),
+      .res_send(retx_res_send),
+      .res_peer(retx_res_peer),
+      .res_psn(retx_res_psn),
+      .res_head(retx_res_head),
+      .res_count(retx_res_count),
+      .res_timeout(retx_res_timeout),
+      .m_retx_valid(m_retx_valid),
+      .m_retx_ready(m_retx_ready),
+      .m_retx_peer(m_retx_peer),
+      .m_retx_psn(m_retx_psn),
+      .m_retx_head_slot(m_retx_head_slot),
+      .m_retx_count(m_retx_count),
+      .hw_down_valid(hw_down_valid),
+      .hw_down_index(hw_down_index),
+      .retry_exceeded(retry_exceeded),
+      .retx_idle(retx_idle),
+      .cnt_timeout(cnt_timeout)
+  );
+
+  // Credit windows
+  mr_rel_credit #(
+      .NUM_PEERS(NUM_PEERS),
+      .PEER_W(PEER_W)
+  ) u_credit (
+      .clk(clk),
+      .rst(rst),
+      .cfg_credit_max(cfg_credit_max),
+      .cfg_credit_period(cfg_credit_period),
+      .peer_open_valid(peer_open_valid),
+      .peer_open_index(peer_open_index[PEER_W-1:0]),
+      .throttle_valid(s_ack_valid && s_ack_ready && s_ack_throttle),
+      .throttle_peer(s_ack_peer[PEER_W-1:0]),
+      .credit_window(credit_window)
+  );
+
   // Idle
   reg idle_reg;
   always @(posedge clk) begin
     if (rst) begin
       idle_reg <= 1'b0;
     end else begin
-      idle_reg <= ring_idle && ack_idle && retire_idle && !s_frm_valid && !s_ack_valid &&
-          !land_done_valid;
+      idle_reg <= ring_idle && ack_idle && retire_idle && retx_idle && !s_frm_valid &&
+          !s_ack_valid && !land_done_valid;
     end
   end
-  assign rel_idle         = idle_reg;
+  assign rel_idle = idle_reg;
 
-  // Retransmission, timers and credit windows come in a later release
-  assign hw_down_valid    = 1'b0;
-  assign hw_down_index    = 8'd0;
-  assign cnt_retransmit   = sent_valid_reg && sent_retx_reg;
-  assign cnt_timeout      = 1'b0;
-  assign m_retx_valid     = 1'b0;
-  assign m_retx_peer      = 8'd0;
-  assign m_retx_psn       = 24'd0;
-  assign m_retx_head_slot = {SLOT_W{1'b0}};
-  assign m_retx_count     = 7'd0;
+  assign cnt_retransmit = sent_valid_reg && sent_retx_reg;
 
-  // Inputs kept for the later release
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, cfg_rto, cfg_retry_limit, cfg_credit_max, cfg_credit_period,
-      s_ack_throttle, s_ack_nak, s_ack_peer, s_ack_nak_psn, peer_open_index, peer_down_index,
-      s_rchk_peer, land_done_peer, m_retx_ready, s_sent_peer};
+  wire unused_inputs = &{1'b0, s_ack_nak, s_ack_peer, s_ack_nak_psn, peer_open_index,
+      peer_down_index, s_rchk_peer, land_done_peer, s_sent_peer, wheel_idle};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

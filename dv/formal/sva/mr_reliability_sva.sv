@@ -16,6 +16,7 @@ module mr_reliability_sva #(
     input logic [               23:0] s_frm_psn,
     input logic                       frm_to_ring,
     input logic [      NUM_PEERS-1:0] rel_window_open,
+    input logic [    9*NUM_PEERS-1:0] credit_window,
     input logic                       rchk_rvalid,
     input logic                       rchk_ok,
     input logic                       m_done_valid,
@@ -90,7 +91,8 @@ module mr_reliability_sva #(
 
     a_window :
     assert property (in_flight == 24'(out_flat[p*OUT_W+:OUT_W]) && in_flight <= 24'd255 &&
-                     rel_window_open[p] == (in_flight < 24'd255))
+                     rel_window_open[p] == (in_flight < 24'd255 &&
+                                            in_flight < 24'(credit_window[9*p+:9])))
       checks++;
     else begin
       failures++;
@@ -155,6 +157,7 @@ bind mr_reliability mr_reliability_sva #(
     .s_frm_psn(s_frm_psn),
     .frm_to_ring(u_ring.frm_to_ring),
     .rel_window_open(rel_window_open),
+    .credit_window(credit_window),
     .rchk_rvalid(rchk_rvalid),
     .rchk_ok(rchk_ok),
     .m_done_valid(m_done_valid),

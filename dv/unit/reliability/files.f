@@ -4,6 +4,9 @@ ${MR_ROOT}/rtl/mr_fifo.v
 ${MR_ROOT}/rtl/mr_rel_ring.v
 ${MR_ROOT}/rtl/mr_rel_ack.v
 ${MR_ROOT}/rtl/mr_rel_retire.v
+${MR_ROOT}/rtl/mr_rel_retx.v
+${MR_ROOT}/rtl/mr_timer_wheel.v
+${MR_ROOT}/rtl/mr_rel_credit.v
 ${MR_ROOT}/rtl/mr_reliability.v
 ${MR_ROOT}/dv/unit/reliability/tb_reliability.sv
 ${MR_ROOT}/dv/checkers/mr_rel_ring_chk.sv

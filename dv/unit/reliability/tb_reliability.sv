@@ -11,6 +11,10 @@ module tb_reliability;
 
   localparam logic [7:0] ST_OK = 8'h00;
   localparam logic [7:0] ST_PEER_DOWN = 8'h10;
+  localparam logic [7:0] ST_RETRY_EXCEEDED = 8'h11;
+  // Timer steps of 16 cycles and the wheel's bound, plus the sent report
+  // register and the expiry stage
+  localparam int RTO_SLACK = 128 + 8;
 
   // Model descriptor states
   localparam int M_OPEN = 1;
@@ -80,6 +84,18 @@ module tb_reliability;
   logic [7:0] s_sent_peer = 0;
   logic [23:0] s_sent_psn = 0;
   logic s_sent_retx = 0;
+  logic m_retx_valid;
+  logic m_retx_ready;
+  logic [7:0] m_retx_peer;
+  logic [23:0] m_retx_psn;
+  logic [SLOT_W-1:0] m_retx_head_slot;
+  logic [6:0] m_retx_count;
+  logic s_ack_throttle = 0;
+  // Long timeouts and a full credit window unless a test sets them
+  logic [23:0] cfg_rto = 24'd60000;
+  logic [3:0] cfg_retry_limit = 4'd3;
+  logic [8:0] cfg_credit_max = 9'd256;
+  logic [15:0] cfg_credit_period = 16'd60000;
 
   mr_reliability #(
       .NUM_PEERS(NUM_PEERS),
@@ -88,10 +104,10 @@ module tb_reliability;
   ) dut (
       .clk(clk),
       .rst(rst),
-      .cfg_rto(24'd1000),
-      .cfg_retry_limit(4'd3),
-      .cfg_credit_max(9'd16),
-      .cfg_credit_period(16'd100),
+      .cfg_rto(cfg_rto),
+      .cfg_retry_limit(cfg_retry_limit),
+      .cfg_credit_max(cfg_credit_max),
+      .cfg_credit_period(cfg_credit_period),
       .peer_open_valid(peer_open_valid),
       .peer_open_index(peer_open_index),
       .peer_down_valid(peer_down_valid),
@@ -111,12 +127,12 @@ module tb_reliability;
       .credit_ret_valid(credit_ret_valid),
       .credit_ret_peer(credit_ret_peer),
       .credit_ret_records(credit_ret_records),
-      .m_retx_valid(),
-      .m_retx_ready(1'b1),
-      .m_retx_peer(),
-      .m_retx_psn(),
-      .m_retx_head_slot(),
-      .m_retx_count(),
+      .m_retx_valid(m_retx_valid),
+      .m_retx_ready(m_retx_ready),
+      .m_retx_peer(m_retx_peer),
+      .m_retx_psn(m_retx_psn),
+      .m_retx_head_slot(m_retx_head_slot),
+      .m_retx_count(m_retx_count),
       .s_sent_valid(s_sent_valid),
       .s_sent_peer(s_sent_peer),
       .s_sent_psn(s_sent_psn),
@@ -126,7 +142,7 @@ module tb_reliability;
       .s_ack_peer(s_ack_peer),
       .s_ack_psn(s_ack_psn),
       .s_ack_sack(s_ack_sack),
-      .s_ack_throttle(1'b0),
+      .s_ack_throttle(s_ack_throttle),
       .s_ack_nak(8'd0),
       .s_ack_nak_psn(24'd0),
       .s_rchk_valid(s_rchk_valid),
@@ -172,6 +188,7 @@ module tb_reliability;
   // Model of every peer's ring
   logic [23:0] m_next[NUM_PEERS];
   logic [23:0] m_sent[NUM_PEERS];
+  int m_window[NUM_PEERS];
   logic [23:0] m_base[NUM_PEERS];
   int m_state[NUM_PEERS][256];
   logic m_resp[NUM_PEERS][256];
@@ -195,6 +212,19 @@ module tb_reliability;
   int got_dup = 0;
   int got_stray = 0;
   int activity = 0;
+
+  // Retransmission results
+  logic retx_accept = 0;
+  bit retx_strict = 0;
+  int retx_seen = 0;
+  int retx_reported = 0;
+  int timeouts_seen = 0;
+  int timeout_cycle[$];
+  int hw_down_seen = 0;
+  int hw_down_peer = -1;
+  logic [23:0] retx_log[$];
+  int retx_log_peer[$];
+  int exceeded_order[$];
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -259,7 +289,68 @@ module tb_reliability;
     if (cnt_bad_ack) got_bad_ack++;
     if (cnt_dup_resp) got_dup++;
     if (cnt_stray_resp) got_stray++;
-    if (!rst) check(!hw_down_valid && !cnt_timeout, "retransmission outputs stay low");
+    if (m_done_valid && m_done_ready && m_done_status == ST_RETRY_EXCEEDED)
+      exceeded_order.push_back(m_done_slot);
+  end
+
+  // Sent reports of the TX arbiter, one a cycle from a queue
+  typedef struct {
+    int peer;
+    logic [23:0] psn;
+    bit retx;
+  } sent_t;
+  sent_t sent_queue[$];
+
+  sent_t sent_head;
+  always @(negedge clk) begin
+    s_sent_valid = 0;
+    if (sent_queue.size() != 0) begin
+      sent_head = sent_queue.pop_front();
+      s_sent_valid = 1;
+      s_sent_peer  = sent_head.peer[7:0];
+      s_sent_psn   = sent_head.psn;
+      s_sent_retx  = sent_head.retx;
+    end
+  end
+
+  // Retransmissions: each one must be an open sent frame with its own slots.
+  // Outside the targeted tests a frame may retire between its read and its
+  // handshake, so there it only has to match the frame's slots.
+
+  always @(posedge clk) begin
+    retx_accept <= ($urandom_range(0, 3) != 0);
+  end
+  assign m_retx_ready = retx_accept;
+
+  int retx_p;
+  int retx_index;
+  always @(posedge clk) begin
+    if (!rst && m_retx_valid && m_retx_ready) begin
+      retx_p = m_retx_peer;
+      retx_index = m_retx_psn[7:0];
+      activity++;
+      retx_seen++;
+      check(retx_p < NUM_PEERS, "retransmit peer in range");
+      check(in_sent(retx_p, m_retx_psn) || !retx_strict, $sformatf(
+            "retransmit of peer %0d PSN %06x outside base %06x to sent %06x", retx_p, m_retx_psn,
+            m_base[retx_p], m_sent[retx_p]));
+      check(m_state[retx_p][retx_index] == M_OPEN || !retx_strict, $sformatf(
+            "retransmit of peer %0d PSN %06x in state %0d", retx_p, m_retx_psn, m_state[retx_p][retx_index]));
+      check(m_retx_head_slot == m_head[retx_p][retx_index][SLOT_W-1:0] && m_retx_count == m_count[retx_p][retx_index],
+            $sformatf("retransmit of peer %0d PSN %06x slots", retx_p, m_retx_psn));
+      retx_log.push_back(m_retx_psn);
+      retx_log_peer.push_back(retx_p);
+      sent_queue.push_back('{retx_p, m_retx_psn, 1'b1});
+    end
+    if (!rst && cnt_retransmit) retx_reported++;
+    if (!rst && cnt_timeout) begin
+      timeouts_seen++;
+      timeout_cycle.push_back(cycle);
+    end
+    if (!rst && hw_down_valid) begin
+      hw_down_seen++;
+      hw_down_peer = hw_down_index;
+    end
   end
 
   // Retire one model frame
@@ -298,6 +389,10 @@ module tb_reliability;
     return m_next[peer] - m_base[peer];
   endfunction
 
+  function automatic bit window_expect(input int peer);
+    return outstanding(peer) < 255 && outstanding(peer) < m_window[peer];
+  endfunction
+
   function automatic bit in_window(input int peer, input logic [23:0] psn);
     logic [23:0] d = psn - m_base[peer];
     logic [23:0] n = m_next[peer] - m_base[peer];
@@ -317,7 +412,9 @@ module tb_reliability;
     while (quiet < 24) begin
       int seen = activity;
       @(posedge clk);
-      if (activity == seen && s_ack_ready && !m_walk_valid && !s_walk_valid) quiet++;
+      if (activity == seen && s_ack_ready && !m_walk_valid && !s_walk_valid && !m_retx_valid &&
+          sent_queue.size() == 0)
+        quiet++;
       else quiet = 0;
     end
   endtask
@@ -341,7 +438,7 @@ module tb_reliability;
     for (int p = 0; p < NUM_PEERS; p++) begin
       check(exp_credit[p] == got_credit[p], $sformatf(
             "%s: peer %0d credit %0d expected %0d", where, p, got_credit[p], exp_credit[p]));
-      check(rel_window_open[p] == (outstanding(p) < 255), $sformatf(
+      check(rel_window_open[p] == window_expect(p), $sformatf(
             "%s: peer %0d window flag", where, p));
     end
     check(exp_bad_ack == got_bad_ack, $sformatf(
@@ -406,21 +503,16 @@ module tb_reliability;
   // The MAC takes the first beat of every formed frame not yet sent
   task automatic send_held(input int peer);
     while (m_sent[peer] != m_next[peer]) begin
-      falling_edge();
-      s_sent_valid = 1;
-      s_sent_peer  = peer[7:0];
-      s_sent_psn   = m_sent[peer];
-      s_sent_retx  = 0;
-      @(posedge clk);
-      falling_edge();
-      s_sent_valid = 0;
+      sent_queue.push_back('{peer, m_sent[peer], 1'b0});
       m_sent[peer] = m_sent[peer] + 1;
     end
-    repeat (2) @(posedge clk);
+    while (sent_queue.size() != 0) @(posedge clk);
+    repeat (3) @(posedge clk);
   endtask
 
   // ACK fields from the parser, without waiting for the engine to finish
-  task automatic issue_ack(input int peer, input logic [23:0] psn, input logic [63:0] sack);
+  task automatic issue_ack(input int peer, input logic [23:0] psn, input logic [63:0] sack,
+                           input bit throttle = 0);
     logic [23:0] d = psn - m_base[peer];
     logic [23:0] n = m_sent[peer] - m_base[peer];
     bit beyond = 0;
@@ -429,8 +521,10 @@ module tb_reliability;
     s_ack_peer  = peer[7:0];
     s_ack_psn   = psn;
     s_ack_sack  = sack;
+    s_ack_throttle = throttle;
     @(posedge clk);
     while (!s_ack_ready) @(posedge clk);
+    if (throttle) m_window[peer] = (m_window[peer] > 1) ? m_window[peer] / 2 : 1;
     if (d > n) begin
       exp_bad_ack++;
     end else begin
@@ -450,10 +544,12 @@ module tb_reliability;
     end
     falling_edge();
     s_ack_valid = 0;
+    s_ack_throttle = 0;
   endtask
 
-  task automatic send_ack(input int peer, input logic [23:0] psn, input logic [63:0] sack);
-    issue_ack(peer, psn, sack);
+  task automatic send_ack(input int peer, input logic [23:0] psn, input logic [63:0] sack,
+                          input bit throttle = 0);
+    issue_ack(peer, psn, sack, throttle);
     settle();
     catch_up(peer);
   endtask
@@ -516,7 +612,7 @@ module tb_reliability;
     catch_up(peer);
   endtask
 
-  task automatic peer_down(input int peer);
+  task automatic peer_down(input int peer, input logic [7:0] status = ST_PEER_DOWN);
     falling_edge();
     peer_down_valid = 1;
     peer_down_index = peer[7:0];
@@ -524,7 +620,7 @@ module tb_reliability;
     falling_edge();
     peer_down_valid = 0;
     for (logic [23:0] q = m_base[peer]; q != m_next[peer]; q++) begin
-      if (m_state[peer][q[7:0]] == M_OPEN) model_retire(peer, q[7:0], ST_PEER_DOWN);
+      if (m_state[peer][q[7:0]] == M_OPEN) model_retire(peer, q[7:0], status);
     end
     settle();
     catch_up(peer);
@@ -544,6 +640,7 @@ module tb_reliability;
     m_next[peer] = OPEN_PSN;
     m_base[peer] = OPEN_PSN;
     m_sent[peer] = OPEN_PSN;
+    m_window[peer] = (cfg_credit_max == 0) ? 1 : (cfg_credit_max > 256) ? 256 : cfg_credit_max;
     for (int i = 0; i < 256; i++) m_state[peer][i] = 0;
     @(posedge clk);
   endtask
@@ -712,6 +809,223 @@ module tb_reliability;
     release_slots();
   endtask
 
+
+  // Wait for a count of timeouts, or give up after a bound
+  task automatic wait_timeouts(input int count, input int bound);
+    for (int k = 0; k < bound && timeouts_seen < count; k++) @(posedge clk);
+    check(timeouts_seen >= count, $sformatf("%0d timeouts of %0d seen", timeouts_seen, count));
+  endtask
+
+  // Take a peer down in the cycle after the engine asks for it, as the register file does
+  task automatic await_hw_down(input int peer, input int bound);
+    int k = 0;
+    while (!hw_down_valid && k < bound) begin
+      @(posedge clk);
+      k++;
+    end
+    check(hw_down_valid && hw_down_index == peer[7:0], $sformatf(
+          "retry limit takes peer %0d down", peer));
+    peer_down(peer, ST_RETRY_EXCEEDED);
+  endtask
+
+  // Slots of a model frame in ring order
+  task automatic push_slots(input int peer, input logic [23:0] psn, inout int slots[$]);
+    for (int k = 0; k < m_count[peer][psn[7:0]]; k++)
+      slots.push_back((m_head[peer][psn[7:0]] + k) % NUM_SLOTS);
+  endtask
+
+  task automatic clear_logs();
+    retx_log.delete();
+    retx_log_peer.delete();
+    timeout_cycle.delete();
+    exceeded_order.delete();
+  endtask
+
+  function automatic bit in_bounds(input int value, input int low, input int high);
+    return value >= low && value <= high;
+  endfunction
+
+  // Timeouts, answered oldest frames and the retry limit
+  task automatic timeout_test();
+    int p = 0;
+    logic [23:0] f0;
+    int t_sent;
+    int n;
+    int slots[$];
+    int rto = 300;
+    $display("tb_reliability: timeouts and the retry limit");
+    drain_peer(p);
+    peer_open(p);
+    release_slots();
+    cfg_rto = rto;
+    cfg_retry_limit = 4'd3;
+    retx_strict = 1;
+    clear_logs();
+    n = timeouts_seen;
+    f0 = m_next[p];
+    send_frame(p, 1, 0, 0);
+    t_sent = cycle;
+    send_frame(p, 2, 1, 0);
+    send_frame(p, 2, 0, 0);
+    send_frame(p, 1, 1, 0);
+    send_frame(p, 2, 0, 0);
+
+    // Two timeouts send the oldest frame again
+    wait_timeouts(n + 2, 3 * (rto + RTO_SLACK));
+    settle();
+    check(timeout_cycle.size() == 2 && in_bounds(
+          timeout_cycle[0] - t_sent, rto - 8, rto + RTO_SLACK
+          ), "first timeout within RTO to RTO + 128 cycles of the send");
+    check(timeout_cycle.size() == 2 && in_bounds(
+          timeout_cycle[1] - timeout_cycle[0], rto, rto + RTO_SLACK
+          ), "second timeout within RTO to RTO + 128 cycles of the first");
+    check(retx_log.size() == 2 && retx_log[0] == f0 && retx_log[1] == f0,
+          "two timeouts send the oldest frame twice");
+
+    // The base moves on: the retry count starts again, and an answered
+    // oldest frame is not sent again
+    send_ack(p, f0 + 1, 64'd0);
+    resp_check(p, f0 + 1);
+    n = timeouts_seen;
+    wait_timeouts(n + 2, 3 * (rto + RTO_SLACK));
+    settle();
+    check(retx_log.size() == 2, "answered oldest frame not sent again");
+    land(p, f0 + 1);
+    resp_check(p, f0 + 3);
+
+    // Three more retransmissions, then the fourth timeout reaches the limit
+    retx_log.delete();
+    await_hw_down(p, 6 * (rto + RTO_SLACK));
+    check(retx_log.size() == 3 && retx_log[0] == f0 + 2 && retx_log[2] == f0 + 2,
+          "the oldest frame is sent again up to the retry limit");
+    land(p, f0 + 3);
+    settle();
+    push_slots(p, f0 + 2, slots);
+    push_slots(p, f0 + 4, slots);
+    check(exceeded_order == slots, "RETRY_EXCEEDED completions in slot order");
+    compare_all("retry limit");
+    n = timeouts_seen;
+    repeat (2 * (rto + RTO_SLACK)) @(posedge clk);
+    check(timeouts_seen == n, "no timeout after the peer went down");
+    check(retx_reported == retx_seen, "every retransmission counted when sent");
+    peer_open(p);
+    release_slots();
+    retx_strict = 0;
+    cfg_rto = 24'd60000;
+  endtask
+
+  // Fast retransmission from SACK holes, once in RTO cycles
+  task automatic fast_test();
+    int p = 1;
+    logic [23:0] f0;
+    logic [63:0] sack;
+    logic [23:0] expect_psn[$];
+    int slots[$];
+    $display("tb_reliability: fast retransmission");
+    drain_peer(p);
+    peer_open(p);
+    release_slots();
+    cfg_rto = 24'd5000;
+    cfg_retry_limit = 4'd3;
+    retx_strict = 1;
+    clear_logs();
+    f0 = m_next[p];
+    for (int k = 0; k < 10; k++) send_frame(p, 1 + (k % 2), (k == 3 || k == 5) ? 1 : 0, 0);
+    resp_check(p, f0 + 5);
+
+    // ACK PSN F1 with SACK bits for F4 and F7: F1, F2, F3 and F6 go again
+    // and F5 is answered, so it does not
+    sack = (64'd1 << 2) | (64'd1 << 5);
+    send_ack(p, f0 + 1, sack);
+    expect_psn = '{f0 + 1, f0 + 2, f0 + 3, f0 + 6};
+    check(retx_log == expect_psn, $sformatf("fast round sends %p", retx_log));
+
+    // A second hole report within RTO cycles starts nothing
+    retx_log.delete();
+    send_ack(p, f0 + 1, sack | (64'd1 << 6));
+    repeat (200) @(posedge clk);
+    check(retx_log.size() == 0, "no second fast round within RTO cycles");
+
+    // Once RTO cycles have passed, the next one does
+    cfg_rto = 24'd400;
+    repeat (600) @(posedge clk);
+    send_ack(p, f0 + 1, sack | (64'd1 << 6));
+    check(retx_log == expect_psn, $sformatf("second fast round sends %p", retx_log));
+
+    // Fast rounds leave the retry count alone, so with a limit of one the
+    // first timeout still sends and the second takes the peer down
+    cfg_retry_limit = 4'd1;
+    retx_log.delete();
+    await_hw_down(p, 5000 + 3 * (400 + RTO_SLACK));
+    check(retx_log.size() == 1 && retx_log[0] == f0 + 1, "one timeout retransmission");
+    land(p, f0 + 5);
+    settle();
+    for (int k = 1; k < 10; k++) begin
+      if (k != 4 && k != 5 && k != 7 && k != 8) push_slots(p, f0 + k, slots);
+    end
+    check(exceeded_order == slots, "RETRY_EXCEEDED completions in slot order");
+    compare_all("fast retransmission");
+    check(retx_reported == retx_seen, "every retransmission counted when sent");
+    peer_open(p);
+    release_slots();
+    retx_strict = 0;
+    cfg_rto = 24'd60000;
+    cfg_retry_limit = 4'd3;
+  endtask
+
+  // Credit window halving and regrowth
+  task automatic credit_test();
+    int p = 2;
+    $display("tb_reliability: credit window");
+    drain_peer(p);
+    cfg_credit_max = 9'd16;
+    cfg_credit_period = 16'd60000;
+    peer_open(p);
+    release_slots();
+    for (int k = 0; k < 16; k++) begin
+      @(negedge clk);
+      check(rel_window_open[p], $sformatf("window of 16 open with %0d frames", k));
+      send_frame(p, 1, 0, 0);
+    end
+    @(negedge clk);
+    check(!rel_window_open[p], "window of 16 closed with 16 frames");
+
+    // THROTTLE halves the window
+    send_ack(p, m_base[p], 64'd0, 1);
+    check(m_window[p] == 8, "model window halved");
+    send_ack(p, m_base[p] + 9, 64'd0);
+    @(negedge clk);
+    check(rel_window_open[p], "window of 8 open with 7 frames");
+    send_ack(p, m_base[p], 64'd0, 1);
+    send_ack(p, m_base[p], 64'd0, 1);
+    @(negedge clk);
+    check(!rel_window_open[p], "window of 2 closed with 7 frames");
+    send_ack(p, m_next[p] - 1, 64'd0);
+    @(negedge clk);
+    check(rel_window_open[p], "window of 2 open with 1 frame");
+    send_frame(p, 1, 0, 0);
+    @(negedge clk);
+    check(!rel_window_open[p], "window of 2 closed with 2 frames");
+    compare_all("credit halving");
+
+    // Ticks without THROTTLE grow it back to CREDIT_MAX
+    cfg_credit_period = 16'd40;
+    repeat (40 * 20) @(posedge clk);
+    cfg_credit_period = 16'd60000;
+    m_window[p] = 16;
+    while (outstanding(p) < 15) send_frame(p, 1, 0, 0);
+    @(negedge clk);
+    check(rel_window_open[p], "regrown window open with 15 frames");
+    send_frame(p, 1, 0, 0);
+    @(negedge clk);
+    check(!rel_window_open[p], "regrown window closed with 16 frames");
+    compare_all("credit regrowth");
+    drain_peer(p);
+    cfg_credit_max = 9'd256;
+    peer_open(p);
+    release_slots();
+  endtask
+
   initial begin
     logic [23:0] answered_psn;
     logic [23:0] answered_psn2;
@@ -727,6 +1041,7 @@ module tb_reliability;
       m_next[p] = OPEN_PSN;
       m_base[p] = OPEN_PSN;
       m_sent[p] = OPEN_PSN;
+      m_window[p] = 256;
       exp_credit[p] = 0;
       got_credit[p] = 0;
       for (int i = 0; i < 256; i++) m_state[p][i] = 0;
@@ -861,15 +1176,15 @@ module tb_reliability;
     // Random traffic on every peer
     $display("tb_reliability: random traffic");
     for (int op = 0; op < 1500; op++) begin
-      int p = $urandom_range(0, NUM_PEERS - 1);
-      int kind = $urandom_range(0, 9);
+      automatic int p = $urandom_range(0, NUM_PEERS - 1);
+      automatic int kind = $urandom_range(0, 9);
       if (op % 250 == 0) $display("tb_reliability: random op %0d, %0d checks", op, checks);
       if (kind < 4) begin
         if (outstanding(p) < 40)
           send_frame(p, $urandom_range(1, 3), ($urandom_range(0, 2) == 0) ? $urandom_range(1, 4
                      ) : 0, 0);
       end else if (kind < 6) begin
-        logic [23:0] a = m_base[p] + $urandom_range(0, 6) - 2;
+        automatic logic [23:0] a = m_base[p] + $urandom_range(0, 6) - 2;
         if ($urandom_range(0, 3) == 0) a = m_next[p] + $urandom_range(0, 3);
         send_ack(p, a, {$urandom, $urandom} & {$urandom, $urandom});
       end else if (kind < 8) begin
@@ -877,7 +1192,7 @@ module tb_reliability;
       end else if (kind < 9) begin
         for (int i = 0; i < 256; i++) begin
           if (m_state[p][i] == M_ANSWERED) begin
-            logic [23:0] q = m_base[p] + ((i - m_base[p][7:0]) & 8'hFF);
+            automatic logic [23:0] q = m_base[p] + ((i - m_base[p][7:0]) & 8'hFF);
             land(p, q);
             break;
           end
@@ -895,12 +1210,23 @@ module tb_reliability;
     // Drain everything
     for (int p = 0; p < NUM_PEERS; p++) drain_peer(p);
     settle();
+    compare_all("random traffic");
+
+    timeout_test();
+    fast_test();
+    credit_test();
+
+    for (int p = 0; p < NUM_PEERS; p++) drain_peer(p);
+    settle();
     compare_all("final");
+    check(retx_reported == retx_seen, "every retransmission counted when sent");
+    check(hw_down_seen == 2, $sformatf("%0d retry limit reports, 2 expected", hw_down_seen));
     // The base advance runs after the last completion, so allow it time
     for (int k = 0; k < 2000 && !rel_idle; k++) @(posedge clk);
     check(rel_idle, "idle at the end");
     $display("tb_reliability: %0d checks, %0d errors, %0d dup, %0d stray, %0d bad ACKs", checks,
              errors, got_dup, got_stray, got_bad_ack);
+    $display("tb_reliability: %0d retransmissions, %0d timeouts", retx_seen, timeouts_seen);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;
