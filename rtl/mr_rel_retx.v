@@ -392,11 +392,18 @@ module mr_rel_retx #(
       .count(out_count)
   );
 
-  // Drop a queued frame whose peer went down
+  // Drop a queued frame whose peer went down, unless it is already offered
+  reg out_shown_reg;
   wire [PEER_W-1:0] out_peer = out_data[O_PEER+:PEER_W];
-  wire out_live = live_reg[out_peer];
-  assign out_pop = out_valid && (m_retx_ready || !out_live);
-  assign m_retx_valid = out_valid && out_live;
+  wire out_keep = live_reg[out_peer] || out_shown_reg;
+  assign out_pop = out_valid && (m_retx_ready || !out_keep);
+  assign m_retx_valid = out_valid && out_keep;
+
+  always @(posedge clk) begin
+    if (rst) out_shown_reg <= 1'b0;
+    else out_shown_reg <= m_retx_valid && !m_retx_ready;
+  end
+
   assign m_retx_peer = {{(8 - PEER_W) {1'b0}}, out_peer};
   assign m_retx_psn = out_data[O_PSN+:24];
   assign m_retx_head_slot = out_data[O_HEAD+:SLOT_W];

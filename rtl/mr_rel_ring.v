@@ -470,7 +470,9 @@ module mr_rel_ring #(
   // Move the sent PSN along with a base that passes it, which only frames
   // retired by a down scan do, so base to sent never goes negative.
   wire [23:0] sent_psn_next = sent_psn + 24'd1;
-  wire dq_base_at_sent = (base_psn[dq_peer] == sent_psn_reg[dq_peer]);
+  wire [23:0] dq_base_psn = base_psn[dq_peer];
+  wire [23:0] dq_sent_psn = sent_psn_reg[dq_peer];
+  wire dq_base_at_sent = (dq_base_psn == dq_sent_psn);
 
   always @(posedge clk) begin
     for (p = 0; p < NUM_PEERS; p = p + 1) begin
@@ -572,15 +574,17 @@ module mr_rel_ring #(
   // Flat copies of the per-peer counts for the bound checker
   reg [NUM_PEERS*OUT_W-1:0] out_flat;
   reg [NUM_PEERS*OUT_W-1:0] answered_flat;
+  reg [NUM_PEERS*24-1:0] sent_out_flat;
   always @(*) begin
     for (p = 0; p < NUM_PEERS; p = p + 1) begin
       out_flat[p*OUT_W+:OUT_W] = out_count[p];
       answered_flat[p*OUT_W+:OUT_W] = answered_count[p];
+      sent_out_flat[p*24+:24] = sent_psn_reg[p] - base_psn[p];
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, land_push_ready, land_count, out_flat, answered_flat};
+  wire unused_ok = &{1'b0, land_push_ready, land_count, out_flat, answered_flat, sent_out_flat};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -16,7 +16,13 @@ module mr_rel_ring_chk #(
     input logic land_done_valid,
     input logic land_push_ready,
     input logic [NUM_PEERS*OUT_W-1:0] out_flat,
-    input logic [NUM_PEERS*OUT_W-1:0] answered_flat
+    input logic [NUM_PEERS*OUT_W-1:0] answered_flat,
+    input logic [NUM_PEERS*24-1:0] sent_out_flat,
+    input logic ack_retire,
+    input logic retx_res_send,
+    input logic [23:0] dq_psn,
+    input logic [23:0] dq_base_psn,
+    input logic [23:0] dq_sent_psn
 );
 
   localparam logic [1:0] ST_FREE = 2'd0;
@@ -51,8 +57,27 @@ module mr_rel_ring_chk #(
       a_answered_bound :
       assert property (@(posedge clk) disable iff (rst)
           answered_flat[p*OUT_W+:OUT_W] <= out_flat[p*OUT_W+:OUT_W]);
+      // The sent PSN stays between the base and the next PSN
+      a_sent_bound :
+      assert property (@(posedge clk) disable iff (rst)
+          sent_out_flat[p*24+:24] <= 24'(out_flat[p*OUT_W+:OUT_W]));
     end
   endgenerate
+
+  // Only sent frames retire with OK, take a RESP or are sent again. A down
+  // scan may retire frames above the sent PSN, with PEER_DOWN.
+  logic [23:0] dq_offset;
+  logic [23:0] dq_sent_offset;
+  assign dq_offset = dq_psn - dq_base_psn;
+  assign dq_sent_offset = dq_sent_psn - dq_base_psn;
+
+  a_retire_below_sent :
+  assert property (@(posedge clk) disable iff (rst) (ack_retire || land_retire) |->
+      dq_offset < dq_sent_offset);
+  a_answer_below_sent :
+  assert property (@(posedge clk) disable iff (rst) rchk_answer |-> dq_offset < dq_sent_offset);
+  a_retx_below_sent :
+  assert property (@(posedge clk) disable iff (rst) retx_res_send |-> dq_offset < dq_sent_offset);
 
   a_land_underflow :
   assert property (@(posedge clk) disable iff (rst) land_retire |-> dq_state == ST_ANSWERED);
@@ -76,5 +101,11 @@ bind mr_rel_ring mr_rel_ring_chk #(
     .land_done_valid(land_done_valid),
     .land_push_ready(land_push_ready),
     .out_flat(out_flat),
-    .answered_flat(answered_flat)
+    .answered_flat(answered_flat),
+    .sent_out_flat(sent_out_flat),
+    .ack_retire(ack_retire),
+    .retx_res_send(retx_res_send),
+    .dq_psn(dq_psn),
+    .dq_base_psn(dq_base_psn),
+    .dq_sent_psn(dq_sent_psn)
 );

@@ -11,3 +11,4 @@ ${MR_ROOT}/rtl/mr_reliability.v
 ${MR_ROOT}/dv/unit/reliability/tb_reliability.sv
 ${MR_ROOT}/dv/checkers/mr_rel_ring_chk.sv
 ${MR_ROOT}/dv/checkers/mr_rel_retire_chk.sv
+${MR_ROOT}/dv/checkers/mr_rel_retx_chk.sv
