@@ -61,7 +61,7 @@ module mr_rel_retire #(
   localparam integer RET_W = R_RETRY + 1;
   localparam integer RET_ADDR_W = 4;
   localparam integer RET_DEPTH = 1 << RET_ADDR_W;
-  localparam integer RET_ROOM_MAX = RET_DEPTH - 3;
+  localparam integer RET_ROOM_MAX = RET_DEPTH - 4;
 
   // Walk states
   localparam [1:0] K_IDLE = 2'd0;

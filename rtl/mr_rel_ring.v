@@ -164,7 +164,8 @@ module mr_rel_ring #(
   mr_ram_1r1w #(
       .WIDTH (DESC_W),
       .DEPTH (DESC_DEPTH),
-      .ADDR_W(DESC_ADDR_W)
+      .ADDR_W(DESC_ADDR_W),
+      .IN_REG(1)
   ) u_desc_ram (
       .clk(clk),
       .wr_en(desc_wr_en),
@@ -205,6 +206,12 @@ module mr_rel_ring #(
   reg  [      23:0] rq_psn;
   // Timeout of a retransmit read, retry limit of a down-scan read
   reg               rq_flag;
+  reg               xq_valid;
+  reg               xq_flag;
+  reg  [       2:0] xq_op;
+  reg  [PEER_W-1:0] xq_peer;
+  reg  [      23:0] xq_psn;
+  reg               xq_kill;
   reg               dq_valid;
   reg               dq_flag;
   reg  [       2:0] dq_op;
@@ -212,10 +219,14 @@ module mr_rel_ring #(
   reg  [      23:0] dq_psn;
   reg  [      23:0] dq_dist;
   reg  [ OUT_W-1:0] dq_out;
-  reg  [      23:0] dq_sent_out;
+  reg  [ OUT_W-1:0] dq_sent_out;
   reg               dq_kill;
-  reg               bypass_hit;
-  reg  [DESC_W-1:0] bypass_data;
+  reg               bypass_read_hit;
+  reg  [DESC_W-1:0] bypass_read_data;
+  reg               bypass_read_hit_dq;
+  reg  [DESC_W-1:0] bypass_read_data_dq;
+  reg               bypass_next_hit;
+  reg  [DESC_W-1:0] bypass_next_data;
 
   // Frame acceptance
   // Refuse a 257th outstanding frame, which would reuse the descriptor of the
@@ -263,7 +274,8 @@ module mr_rel_ring #(
     end
   end
   wire [PEER_W-1:0] adv_peer = first_peer(adv_candidates);
-  wire adv_busy = (rq_valid && (rq_op == OP_ADV)) || (dq_valid && (dq_op == OP_ADV));
+  wire adv_busy = (rq_valid && (rq_op == OP_ADV)) || (xq_valid && (xq_op == OP_ADV)) ||
+      (dq_valid && (dq_op == OP_ADV));
   wire adv_rd_req = (adv_candidates != {NUM_PEERS{1'b0}}) && !adv_busy;
 
   // Read arbiter
@@ -319,32 +331,51 @@ module mr_rel_ring #(
   end
 
   // Read stage
+  // The RAM registers its inputs, so data returns two cycles after the
+  // request and a write lands a cycle after it is made. Writes made in the
+  // read cycle and the one after are caught by the bypass.
   assign desc_rd_en   = rq_valid;
   assign desc_rd_addr = {rq_peer, rq_psn[RING_W-1:0]};
 
   always @(posedge clk) begin
     if (rst) begin
+      xq_valid <= 1'b0;
       dq_valid <= 1'b0;
     end else begin
-      dq_valid <= rq_valid;
+      xq_valid <= rq_valid;
+      dq_valid <= xq_valid;
     end
   end
 
   always @(posedge clk) begin
-    dq_op <= rq_op;
-    dq_peer <= rq_peer;
-    dq_psn <= rq_psn;
-    dq_flag <= rq_flag;
-    dq_dist <= rq_psn - base_psn[rq_peer];
-    dq_out <= out_count[rq_peer];
-    dq_sent_out <= sent_psn_reg[rq_peer] - base_psn[rq_peer];
-    dq_kill <= peer_open_valid && (open_peer == rq_peer);
-    bypass_hit <= desc_wr_en && (desc_wr_addr == desc_rd_addr);
-    bypass_data <= desc_wr_data;
+    xq_op <= rq_op;
+    xq_peer <= rq_peer;
+    xq_psn <= rq_psn;
+    xq_flag <= rq_flag;
+    xq_kill <= peer_open_valid && (open_peer == rq_peer);
+    bypass_read_hit <= desc_wr_en && (desc_wr_addr == desc_rd_addr);
+    bypass_read_data <= desc_wr_data;
+  end
+
+  // Wait stage
+  always @(posedge clk) begin
+    dq_op <= xq_op;
+    dq_peer <= xq_peer;
+    dq_psn <= xq_psn;
+    dq_flag <= xq_flag;
+    dq_dist <= xq_psn - base_psn[xq_peer];
+    dq_out <= out_count[xq_peer];
+    dq_sent_out <= sent_psn_reg[xq_peer][OUT_W-1:0] - base_psn[xq_peer][OUT_W-1:0];
+    dq_kill <= xq_kill || (peer_open_valid && (open_peer == xq_peer));
+    bypass_read_hit_dq <= bypass_read_hit;
+    bypass_read_data_dq <= bypass_read_data;
+    bypass_next_hit <= desc_wr_en && (desc_wr_addr == {xq_peer, xq_psn[RING_W-1:0]});
+    bypass_next_data <= desc_wr_data;
   end
 
   // Decision stage
-  wire [DESC_W-1:0] dq_desc = bypass_hit ? bypass_data : desc_rd_data;
+  wire [DESC_W-1:0] dq_desc = bypass_next_hit ? bypass_next_data :
+      bypass_read_hit_dq ? bypass_read_data_dq : desc_rd_data;
   wire [1:0] dq_state = dq_desc[D_STATE+:2];
   wire dq_has_resp = dq_desc[D_HAS_RESP];
   wire dq_in_window = (dq_dist[23:OUT_W] == {(24 - OUT_W) {1'b0}}) && (dq_dist[OUT_W-1:0] < dq_out);
@@ -352,7 +383,7 @@ module mr_rel_ring #(
   wire dq_at_base = (dq_psn == base_psn[dq_peer]);
   wire dq_live = dq_valid && dq_in_window && !dq_dead;
   // Only frames below the sent PSN can be answered or acknowledged
-  wire dq_in_sent = (dq_dist < dq_sent_out);
+  wire dq_in_sent = (dq_dist[OUT_W-1:0] < dq_sent_out);
   wire dq_live_sent = dq_live && dq_in_sent;
 
   wire rchk_answer = dq_live_sent && (dq_op == OP_RCHK) && (dq_state == ST_OPEN) && dq_has_resp;
@@ -562,6 +593,7 @@ module mr_rel_ring #(
       answered_busy[p] = (answered_count[p] != {OUT_W{1'b0}}) || scan_req_reg[p] ||
           ((dn_state != DN_IDLE) && (dn_peer == p[PEER_W-1:0])) ||
           (rq_valid && (rq_op == OP_DOWN) && (rq_peer == p[PEER_W-1:0])) ||
+          (xq_valid && (xq_op == OP_DOWN) && (xq_peer == p[PEER_W-1:0])) ||
           (dq_valid && (dq_op == OP_DOWN) && (dq_peer == p[PEER_W-1:0]));
       any_out = any_out || (out_count[p] != {OUT_W{1'b0}});
     end
@@ -569,7 +601,7 @@ module mr_rel_ring #(
   assign rel_window_open = window_open;
   assign peer_answered_busy = answered_busy;
   assign ring_idle = !any_out && (dn_state == DN_IDLE) && (scan_req_reg == {NUM_PEERS{1'b0}}) &&
-      !land_valid && !rq_valid && !dq_valid;
+      !land_valid && !rq_valid && !xq_valid && !dq_valid;
 
   // Flat copies of the per-peer counts for the bound checker
   reg [NUM_PEERS*OUT_W-1:0] out_flat;
