@@ -86,10 +86,15 @@ module mr_rel_ack #(
   endfunction
 
   // Descriptor read requests
+  // The first frame of the cumulative walk is read in the range check cycle,
+  // which keeps the ACK to completion latency of a lone frame at 16 cycles.
   wire [5:0] sack_index = first_set64(ack_sack);
-  assign rd_req = ((ack_state == A_CUM) && (ack_scan_left != {OUT_W{1'b0}})) ||
+  wire calc_rd_req;
+  wire [23:0] calc_scan_psn;
+  assign rd_req = calc_rd_req || ((ack_state == A_CUM) && (ack_scan_left != {OUT_W{1'b0}})) ||
       ((ack_state == A_SACK) && (ack_sack != 64'd0));
-  assign rd_psn = (ack_state == A_CUM) ? ack_scan_psn : ack_psn_next + {18'd0, sack_index};
+  assign rd_psn = (ack_state == A_CALC2) ? calc_scan_psn :
+      (ack_state == A_CUM) ? ack_scan_psn : ack_psn_next + {18'd0, sack_index};
   assign rd_peer = ack_peer;
 
   assign s_ack_ready = (ack_state == A_IDLE);
@@ -101,7 +106,13 @@ module mr_rel_ack #(
       (ack_ptr_dist[OUT_W-1:0] <= ack_out);
   wire [OUT_W-1:0] ack_start = ack_ptr_ok ? ack_ptr_dist[OUT_W-1:0] : {OUT_W{1'b0}};
   wire [OUT_W-1:0] ack_span = ack_out - ack_dist[OUT_W-1:0];
-  wire ack_cum = (ack_dist[OUT_W-1:0] > ack_start);
+  // Compare with both starts side by side, then pick
+  wire ack_cum_from_ptr = (ack_dist[OUT_W-1:0] > ack_ptr_dist[OUT_W-1:0]);
+  wire ack_cum_from_base = (ack_dist[OUT_W-1:0] != {OUT_W{1'b0}});
+  wire ack_cum = ack_ptr_ok ? ack_cum_from_ptr : ack_cum_from_base;
+  wire [OUT_W-1:0] ack_cum_left = ack_dist[OUT_W-1:0] - ack_start;
+  assign calc_scan_psn = ack_ptr_ok ? ack_ptr_psn : ack_base_psn;
+  assign calc_rd_req   = (ack_state == A_CALC2) && !ack_abort && ack_valid_psn && ack_cum;
 
   // Read the peer state in the handshake cycle. An ACK that meets the opening
   // of its peer reads it again a cycle later, after the clear.
@@ -180,8 +191,8 @@ module mr_rel_ack #(
     end
     case (ack_state)
       A_CALC2: begin
-        ack_scan_psn <= ack_ptr_ok ? ack_ptr_psn : ack_base_psn;
-        ack_scan_left <= ack_cum ? ack_dist[OUT_W-1:0] - ack_start : {OUT_W{1'b0}};
+        ack_scan_psn <= rd_grant ? calc_scan_psn + 24'd1 : calc_scan_psn;
+        ack_scan_left <= !ack_cum ? {OUT_W{1'b0}} : rd_grant ? ack_cum_left - 1'b1 : ack_cum_left;
         ack_sack <= ack_sack & sack_window;
       end
       A_CUM: begin
