@@ -188,30 +188,45 @@ the REQ frame stream.
 Reliability (``mr_reliability``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Holds per peer the next PSN, the base PSN (oldest unretired) and a ring of
-256 frame descriptors indexed by PSN mod 256: state (free, open, answered,
-retired), head slot, record count, response records, response flag, epoch.
-``rel_window_open[p]`` is high when next PSN − base PSN is below 255.
+Holds per peer the next PSN, the sent PSN, the base PSN (oldest unretired)
+and a ring of 256 frame descriptors indexed by PSN mod 256: state (free,
+open, answered, retired), head slot, record count, response records,
+response flag, epoch. ``rel_window_open[p]`` is high when next PSN − base
+PSN is below 255 and below the peer's credit window.
 
 * ``s_frm_*``: a formed frame takes ``next_psn[peer]`` (shown on
   ``s_frm_psn``) and is stored open. A flush frame takes no PSN and is
   retired at once with PEER_DOWN.
+* ``s_sent_*`` from the TX arbiter: the MAC has taken the first beat of a
+  REQ frame (``s_sent_retx`` set for a frame sent again). A new frame moves
+  the peer's sent PSN to ``s_sent_psn`` + 1, and a frame sent again pulses
+  ``cnt_retransmit``. Only frames below the sent PSN are acknowledged,
+  answered, timed out or sent again, so a frame held behind a fence is none
+  of these.
 * ``s_ack_*``: the ACK PSN and SACK bitmap of every accepted frame. An ACK
-  PSN outside [base, next] is counted (``cnt_bad_ack``) and ignored. Open
-  PUT-only frames below the ACK PSN or with a SACK bit retire. Only a move
-  out of open acts.
-* ``s_rchk_*``: a RESP for an open frame with response records moves it to
-  answered and ``rchk_ok`` is 1; otherwise ``rchk_ok`` is 0 and
+  PSN outside [base, sent] is counted (``cnt_bad_ack``) and ignored. SACK
+  bits at or above the sent PSN are cleared and the ACK is counted once,
+  while the rest of it still acts. Open PUT-only frames below the ACK PSN or
+  with a SACK bit retire. Only a move out of open acts. ``s_ack_throttle``
+  on an accepted ACK halves the peer's credit window.
+* ``s_rchk_*``: a RESP for an open sent frame with response records moves it
+  to answered and ``rchk_ok`` is 1; otherwise ``rchk_ok`` is 0 and
   ``cnt_dup_resp`` or ``cnt_stray_resp`` pulses. ``rchk_rvalid`` rises with
   the result, in request order.
 * ``land_done_*``: the RESP of an answered frame has landed; it retires.
 * Retiring a frame walks its slots through the packer's walk port and sends
-  each on ``m_done_*`` with OK (or PEER_DOWN), then reports the frame's
-  epoch and count on ``retired_*`` and its response records on
+  each on ``m_done_*`` with OK, PEER_DOWN or RETRY_EXCEEDED, then reports
+  the frame's epoch and count on ``retired_*`` and its response records on
   ``credit_ret_*``. The base PSN advances over retired descriptors.
-* On ``peer_down_*`` every open frame of the peer retires with PEER_DOWN.
-  Answered frames finish normally. ``peer_open_*`` clears the peer's PSNs
-  and ring.
+* On ``peer_down_*`` every open frame of the peer retires with PEER_DOWN, or
+  with RETRY_EXCEEDED when the engine itself asked for the DOWN. Answered
+  frames finish normally. ``peer_open_*`` clears the peer's PSNs, ring,
+  retry count, deadline and credit window.
+* ``m_retx_*`` to the packer: send again the frame ``m_retx_psn`` of
+  ``m_retx_peer``, whose slots are ``m_retx_count`` slots from
+  ``m_retx_head_slot`` along the walk copy of the next-slot RAM.
+* ``hw_down_*``: a one-cycle request to put a peer DOWN at its retry limit.
+  The register file makes the peer DOWN and answers with ``peer_down_*``.
 * ``peer_answered_busy`` marks peers with an answered frame, a pending or
   running down scan, or a down-scan read in flight.
 * ``resp_held`` is high while frames with responses of ``epoch_cur`` are
@@ -219,72 +234,123 @@ retired), head slot, record count, response records, response flag, epoch.
   after a fence never reads its payload before an earlier GET has landed in
   the same buffer.
 
-Retransmission and credit (ports fixed before the bodies are written):
-
-* ``s_sent_*`` from the TX arbiter: the MAC has taken the first beat of a
-  REQ frame (``s_sent_retx`` set for a frame sent again). A new frame moves
-  the peer's sent PSN to ``s_sent_psn`` + 1.
-* ``m_retx_*`` to the packer: send again the frame ``m_retx_psn`` of
-  ``m_retx_peer``, whose slots are ``m_retx_count`` slots from
-  ``m_retx_head_slot`` along the walk copy of the next-slot RAM.
-* ``mr_timer_wheel`` holds one deadline per peer in two levels of 64 slots,
-  the first of 16 cycles a slot and the second of 1,024. ``arm_*`` sets the
-  peer's deadline to ``cfg_rto`` cycles from now and replaces an earlier one,
-  ``disarm_*`` clears it (an arm of the same peer in that cycle wins). A
-  deadline is presented once on ``m_exp_*``, no earlier than ``cfg_rto`` and
-  no later than ``cfg_rto`` + 128 cycles after the arm while ``m_exp_ready``
-  is high. Each slot holds a bit per peer, a level-two slot moves its peers
-  into the first level when it comes round, and due peers wait in a pending
-  vector that is served one a cycle.
-
-  =================  ===  ============================================
-  Port               Dir  Meaning
-  =================  ===  ============================================
-  ``cfg_rto``        in   [23:0] timeout, cycles
-  ``arm_valid``      in   set the deadline of ``arm_peer``
-  ``arm_peer``       in   [PEER_W-1:0]
-  ``disarm_valid``   in   clear the deadline of ``disarm_peer``
-  ``disarm_peer``    in   [PEER_W-1:0]
-  ``m_exp_valid``    out  ``m_exp_peer``'s deadline has passed
-  ``m_exp_ready``    in   expiry taken
-  ``m_exp_peer``     out  [PEER_W-1:0]
-  ``wheel_idle``     out  no deadline armed or pending
-  =================  ===  ============================================
-
-* ``mr_rel_credit`` keeps the credit window of each peer (9 bits, 1 to 256)
-  on ``credit_window`` (peer p in bits ``[9p +: 9]``). ``peer_open_*`` sets
-  it to ``cfg_credit_max`` (0 acts as 1, above 256 as 256),
-  ``throttle_valid`` halves ``throttle_peer``'s window (at least 1), and a
-  tick every ``cfg_credit_period`` cycles grows by one every window whose
-  peer had no throttle since the previous tick, up to ``cfg_credit_max``.
-  ``mr_rel_ring`` closes ``rel_window_open[p]`` while next PSN − base PSN is
-  not below the window.
-
-  =====================  ===  ============================================
-  Port                   Dir  Meaning
-  =====================  ===  ============================================
-  ``cfg_credit_max``     in   [8:0]
-  ``cfg_credit_period``  in   [15:0] cycles a tick
-  ``peer_open_valid``    in   reset ``peer_open_index``'s window
-  ``peer_open_index``    in   [PEER_W-1:0]
-  ``throttle_valid``     in   an accepted frame with THROTTLE set
-  ``throttle_peer``      in   [PEER_W-1:0]
-  ``credit_window``      out  [9*NUM_PEERS-1:0]
-  =====================  ===  ============================================
-
-``mr_reliability`` connects three modules:
+``mr_reliability`` connects these modules:
 
 ===================  =========================================================
 Module               Contents
 ===================  =========================================================
 ``mr_rel_ring``      descriptor RAM, per-peer PSNs and counts, landing FIFO,
                      and the read pipeline that RESP checks, landings, ACKs,
-                     down scans and base advances share
-``mr_rel_ack``       ACK engine (range check, cumulative walk, SACK bits) and
-                     the cumulative pointer of each peer
+                     retransmit reads, down scans and base advances share
+``mr_rel_ack``       ACK engine (range check, cumulative walk, SACK bits, fast
+                     retransmission rounds) and the cumulative pointer of
+                     each peer
+``mr_rel_retx``      expiries, retry counts, deadline requests, the fast
+                     retransmission rate, the retransmit queue and
+                     ``m_retx_*``
+``mr_timer_wheel``   one deadline per peer
+``mr_rel_credit``    the credit window of each peer
 ``mr_rel_retire``    retire queue, slot walks, ``retired_*``, ``credit_ret_*``
                      and ``resp_held``
 ===================  =========================================================
+
+Read pipeline
+^^^^^^^^^^^^^
+
+Every descriptor access goes through one read pipeline of four stages:
+request, read, wait and decision. Requests are granted in this order: RESP
+checks, landings, ACK reads, retransmit reads, down scans and base advances.
+A formed frame writes its descriptor while the decision stage is empty. The
+descriptor RAM registers its inputs, so read data returns two cycles after
+the request and a write lands a cycle after it is made. The pipeline keeps
+the writes made in the read cycle and in the cycle after, and the decision
+stage takes the newer of them over the RAM data. The distance from the base
+and the outstanding and sent counts are taken in the wait stage, from the
+state of that cycle. A retire queue entry is reserved for every read in
+flight.
+
+An ACK is checked in the cycle after its handshake. The first frame of its
+cumulative walk is read in that cycle, so that a lone frame completes 16
+cycles after the ACK's last beat. The walk then reads one frame a cycle, and
+the SACK bits one a cycle after it.
+
+Retransmission
+^^^^^^^^^^^^^^
+
+``mr_rel_retx`` asks the timer wheel to arm a peer's deadline when a new
+frame is sent while the base equals the sent PSN, when the base advances and
+sent frames remain, and after each timeout. It disarms the deadline when the
+base advances onto the sent PSN, and at peer open and down. Requests wait in
+one pending bit per peer, an arm and a disarm of the same peer cancel each
+other, and one arm and one disarm go to the wheel a cycle.
+
+At an expiry the unit pulses ``cnt_timeout`` and compares the peer's retry
+count with ``cfg_retry_limit``. At the limit it pulses ``hw_down_*`` and
+marks the peer, so that the down scan retires its open frames with
+RETRY_EXCEEDED. Below the limit it rearms the deadline and queues a read of
+the base frame. The read sends the frame again only when it is still open
+and below the sent PSN, and only then does the retry count rise. Every base
+advance clears the count.
+
+An ACK that passes the range check with SACK bits left after the mask
+starts a fast round unless its peer is blocked. The round marks the frame at
+the ACK PSN and every frame below the highest SACK bit whose own bit is
+clear, and blocks the peer. A sweep visits one peer a cycle and unblocks it
+once ``cfg_rto`` cycles have passed since its round, in two stages of one
+subtraction and one comparison each, so a peer of the small build is
+unblocked at most 34 cycles late. A fast round leaves the retry count alone.
+
+Timeout reads and fast rounds share a queue of four rounds. The head round
+steps one PSN a cycle and issues a descriptor read for each marked PSN
+while the four-entry output queue has room for every read in flight. A
+queued frame whose peer has gone DOWN is dropped before it is offered on
+``m_retx_*``, and a frame once offered stays until it is taken.
+
+Timer wheel and credit window
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``mr_timer_wheel`` holds one deadline per peer in two levels of 64 slots,
+the first of 16 cycles a slot and the second of 1,024. ``arm_*`` sets the
+peer's deadline to ``cfg_rto`` cycles from now and replaces an earlier one,
+``disarm_*`` clears it (an arm of the same peer in that cycle wins). A
+deadline is presented once on ``m_exp_*``, no earlier than ``cfg_rto`` and
+no later than ``cfg_rto`` + 128 cycles after the arm while ``m_exp_ready``
+is high. Each slot holds a bit per peer, a level-two slot moves its peers
+into the first level when it comes round, and due peers wait in a pending
+vector that is served one a cycle.
+
+=================  ===  ============================================
+Port               Dir  Meaning
+=================  ===  ============================================
+``cfg_rto``        in   [23:0] timeout, cycles
+``arm_valid``      in   set the deadline of ``arm_peer``
+``arm_peer``       in   [PEER_W-1:0]
+``disarm_valid``   in   clear the deadline of ``disarm_peer``
+``disarm_peer``    in   [PEER_W-1:0]
+``m_exp_valid``    out  ``m_exp_peer``'s deadline has passed
+``m_exp_ready``    in   expiry taken
+``m_exp_peer``     out  [PEER_W-1:0]
+``wheel_idle``     out  no deadline armed or pending
+=================  ===  ============================================
+
+``mr_rel_credit`` keeps the credit window of each peer (9 bits, 1 to 256)
+on ``credit_window`` (peer p in bits ``[9p +: 9]``). ``peer_open_*`` sets it
+to ``cfg_credit_max`` (0 acts as 1, above 256 as 256), ``throttle_valid``
+halves ``throttle_peer``'s window (at least 1), and a tick every
+``cfg_credit_period`` cycles grows by one every window whose peer had no
+throttle since the previous tick, up to ``cfg_credit_max``.
+
+=====================  ===  ============================================
+Port                   Dir  Meaning
+=====================  ===  ============================================
+``cfg_credit_max``     in   [8:0]
+``cfg_credit_period``  in   [15:0] cycles a tick
+``peer_open_valid``    in   reset ``peer_open_index``'s window
+``peer_open_index``    in   [PEER_W-1:0]
+``throttle_valid``     in   an accepted frame with THROTTLE set
+``throttle_peer``      in   [PEER_W-1:0]
+``credit_window``      out  [9*NUM_PEERS-1:0]
+=====================  ===  ============================================
 
 RX parser (``mr_rx_parser``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

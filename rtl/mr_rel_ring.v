@@ -431,7 +431,7 @@ module mr_rel_ring #(
 
   // Retransmit read results
   assign retx_res_valid = dq_valid && (dq_op == OP_RETX);
-  assign retx_res_send = dq_live_sent && (dq_state == ST_OPEN);
+  assign retx_res_send = dq_live_sent && (dq_op == OP_RETX) && (dq_state == ST_OPEN);
   assign retx_res_peer = dq_peer;
   assign retx_res_psn = dq_psn;
   assign retx_res_head = dq_desc[D_HEAD+:SLOT_W];

@@ -27,6 +27,9 @@ module mr_reliability_fv (
     input wire        s_walk_valid,
     input wire [ 3:0] s_walk_slot,
     input wire        m_done_ready,
+    input wire        s_sent_valid,
+    input wire [ 7:0] s_sent_peer,
+    input wire [23:0] s_sent_psn,
     input wire        pick
 );
 
@@ -102,9 +105,9 @@ module mr_reliability_fv (
       .m_retx_psn(),
       .m_retx_head_slot(),
       .m_retx_count(),
-      .s_sent_valid(1'b0),
-      .s_sent_peer(8'd0),
-      .s_sent_psn(24'd0),
+      .s_sent_valid(s_sent_valid),
+      .s_sent_peer(s_sent_peer),
+      .s_sent_psn(s_sent_psn),
       .s_sent_retx(1'b0),
       .s_ack_valid(s_ack_valid),
       .s_ack_ready(s_ack_ready),
@@ -173,6 +176,31 @@ module mr_reliability_fv (
       assume (s_frm_count <= 7'd64 && s_frm_resp_records <= s_frm_count);
       if (s_frm_valid && !s_frm_flush) assume (rel_window_open[frm_peer]);
       if (s_frm_valid && peer_open_valid) assume (peer_open_index[0] != frm_peer);
+    end
+  end
+
+  // Send formed frames in PSN order, one report each. The report takes two
+  // cycles to move the sent PSN, so a peer sends at most every third cycle.
+  reg [1:0] sent_recent[0:1];
+  wire sent_peer = s_sent_peer[0];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sent_recent[0] <= 2'd0;
+      sent_recent[1] <= 2'd0;
+    end else begin
+      sent_recent[0] <= {sent_recent[0][0], s_sent_valid && !sent_peer};
+      sent_recent[1] <= {sent_recent[1][0], s_sent_valid && sent_peer};
+    end
+  end
+
+  always @(*) begin
+    if (!init && !rst && s_sent_valid) begin
+      assume (s_sent_peer < 8'd2);
+      assume (sent_recent[sent_peer] == 2'd0);
+      assume (s_sent_psn == dut.u_ring.sent_psn_reg[sent_peer]);
+      assume (s_sent_psn != dut.u_ring.next_psn[sent_peer]);
+      assume (!(peer_open_valid && (peer_open_index[0] == sent_peer)));
     end
   end
 
@@ -245,9 +273,9 @@ module mr_reliability_fv (
   end
 
   // Delay RESP checks to their results
-  reg        rchk_pipe_valid[0:2];
-  reg        rchk_pipe_peer [0:2];
-  reg [23:0] rchk_pipe_psn  [0:2];
+  reg        rchk_pipe_valid[0:3];
+  reg        rchk_pipe_peer [0:3];
+  reg [23:0] rchk_pipe_psn  [0:3];
   reg [ 7:0] rchk_pipe_pushed;
   reg        rchk_mark_open;
 
@@ -261,13 +289,16 @@ module mr_reliability_fv (
     rchk_pipe_valid[2] <= rchk_pipe_valid[1] && !rst;
     rchk_pipe_peer[2]  <= rchk_pipe_peer[1];
     rchk_pipe_psn[2]   <= rchk_pipe_psn[1];
-    rchk_pipe_pushed   <= frames_ring[rchk_pipe_peer[1]];
+    rchk_pipe_valid[3] <= rchk_pipe_valid[2] && !rst;
+    rchk_pipe_peer[3]  <= rchk_pipe_peer[2];
+    rchk_pipe_psn[3]   <= rchk_pipe_psn[2];
+    rchk_pipe_pushed   <= frames_ring[rchk_pipe_peer[2]];
     rchk_mark_open     <= marked && !mark_killed && (mark_state == 2'd1) && mark_resp &&
-        (rchk_pipe_peer[1] == mark_peer) && (rchk_pipe_psn[1] == mark_psn);
+        (rchk_pipe_peer[2] == mark_peer) && (rchk_pipe_psn[2] == mark_psn);
   end
 
-  wire [23:0] rchk_offset = rchk_pipe_psn[2] - OPEN_PSN;
-  wire rchk_is_mark = marked && (rchk_pipe_peer[2] == mark_peer) && (rchk_pipe_psn[2] == mark_psn);
+  wire [23:0] rchk_offset = rchk_pipe_psn[3] - OPEN_PSN;
+  wire rchk_is_mark = marked && (rchk_pipe_peer[3] == mark_peer) && (rchk_pipe_psn[3] == mark_psn);
 
   // Check windows, retirement and RESP checks
   integer p;
@@ -277,8 +308,16 @@ module mr_reliability_fv (
         assert (dut.u_ring.next_psn[p] - dut.u_ring.base_psn[p] ==
                 {15'd0, dut.u_ring.out_count[p]});
         assert (dut.u_ring.out_count[p] <= 9'd255);
-        assert (rel_window_open[p] == (dut.u_ring.next_psn[p] - dut.u_ring.base_psn[p] < 24'd255));
+        assert (rel_window_open[p] == ((dut.u_ring.next_psn[p] - dut.u_ring.base_psn[p] < 24'd255) &&
+                (dut.u_ring.out_count[p] < dut.credit_window[9*p+:9])));
+        assert (dut.u_ring.sent_psn_reg[p] - dut.u_ring.base_psn[p] <=
+                dut.u_ring.next_psn[p] - dut.u_ring.base_psn[p]);
       end
+
+      // Only sent frames retire with OK or take a RESP
+      if (dut.u_ring.ack_retire || dut.u_ring.land_retire || dut.u_ring.rchk_answer)
+        assert (dut.u_ring.dq_psn - dut.u_ring.dq_base_psn <
+                dut.u_ring.dq_sent_psn - dut.u_ring.dq_base_psn);
 
       assert (records_retired <= records_in);
       assert (records_done <= records_in);
@@ -286,7 +325,7 @@ module mr_reliability_fv (
       if (marked) assert (mark_retires <= 2'd1);
       if (mark_retire_now) assert (mark_state != 2'd3);
 
-      assert (rchk_rvalid == rchk_pipe_valid[2]);
+      assert (rchk_rvalid == rchk_pipe_valid[3]);
       if (rchk_ok) begin
         assert (rchk_rvalid);
         assert (rchk_offset < {16'd0, rchk_pipe_pushed});
