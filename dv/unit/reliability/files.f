@@ -5,6 +5,7 @@ ${MR_ROOT}/rtl/mr_rel_ring.v
 ${MR_ROOT}/rtl/mr_rel_ack.v
 ${MR_ROOT}/rtl/mr_rel_retire.v
 ${MR_ROOT}/rtl/mr_rel_retx.v
+${MR_ROOT}/rtl/mr_rr_pick.v
 ${MR_ROOT}/rtl/mr_timer_wheel.v
 ${MR_ROOT}/rtl/mr_rel_credit.v
 ${MR_ROOT}/rtl/mr_reliability.v
@@ -12,3 +13,5 @@ ${MR_ROOT}/dv/unit/reliability/tb_reliability.sv
 ${MR_ROOT}/dv/checkers/mr_rel_ring_chk.sv
 ${MR_ROOT}/dv/checkers/mr_rel_retire_chk.sv
 ${MR_ROOT}/dv/checkers/mr_rel_retx_chk.sv
+${MR_ROOT}/dv/checkers/mr_timer_wheel_chk.sv
+${MR_ROOT}/dv/checkers/mr_rel_credit_chk.sv
