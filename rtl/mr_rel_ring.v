@@ -488,8 +488,13 @@ module mr_rel_ring #(
     end
   end
 
+  // Take no sent report of a peer that is down. A frame that had started on
+  // the wire still reports its first beat after the down scan may have moved
+  // the base past it.
+  wire sent_take = sent_valid && !down_flag_reg[sent_peer];
+
   // Deadline events: a new frame sent with no sent frame unretired, and base advances
-  assign tmr_sent_valid = sent_valid && (base_psn[sent_peer] == sent_psn_reg[sent_peer]);
+  assign tmr_sent_valid = sent_take && (base_psn[sent_peer] == sent_psn_reg[sent_peer]);
   assign tmr_sent_peer = sent_peer;
   assign tmr_adv_valid = dq_advance;
   assign tmr_adv_peer = dq_peer;
@@ -509,7 +514,7 @@ module mr_rel_ring #(
     for (p = 0; p < NUM_PEERS; p = p + 1) begin
       if (rst || (peer_open_valid && (open_peer == p[PEER_W-1:0]))) begin
         sent_psn_reg[p] <= OPEN_PSN;
-      end else if (sent_valid && (sent_peer == p[PEER_W-1:0])) begin
+      end else if (sent_take && (sent_peer == p[PEER_W-1:0])) begin
         sent_psn_reg[p] <= sent_psn_next;
       end else if (dq_advance && dq_base_at_sent && (dq_peer == p[PEER_W-1:0])) begin
         sent_psn_reg[p] <= sent_psn_reg[p] + 24'd1;

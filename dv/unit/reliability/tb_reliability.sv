@@ -1142,7 +1142,14 @@ module tb_reliability;
     resp_check(1, m_base[1] + 5);
     answered_psn  = m_base[1] + 1;
     answered_psn2 = m_base[1] + 5;
+    held_psn = m_next[1];
+    send_frame(1, 1, 0, 0, 0, 1);
+    send_frame(1, 1, 0, 0, 0, 1);
     peer_down(1);
+    // Frames that had started on the wire report their first beat late
+    sent_queue.push_back('{1, held_psn, 1'b0});
+    sent_queue.push_back('{1, held_psn + 24'd1, 1'b0});
+    settle();
     compare_all("down");
     check(peer_answered_busy[1], "answered frames keep the peer busy");
     send_frame(1, 3, 1, 1);
