@@ -1071,6 +1071,21 @@ module tb_reliability;
     settle();
     compare_all("open after down scan");
 
+    // Frames that had started on the wire report their first beat after the
+    // down scan has moved the base past them
+    $display("tb_reliability: sent reports after a down scan");
+    send_frame(1, 1, 0, 0);
+    held_psn = m_next[1];
+    send_frame(1, 1, 0, 0, 0, 1);
+    send_frame(1, 1, 0, 0, 0, 1);
+    peer_down(1);
+    check(m_base[1] == m_next[1], "down scan frees every frame");
+    sent_queue.push_back('{1, held_psn, 1'b0});
+    sent_queue.push_back('{1, held_psn + 24'd1, 1'b0});
+    settle();
+    peer_open(1);
+    compare_all("sent after down");
+
     // Cumulative ACK across the PSN wrap
     $display("tb_reliability: cumulative ACKs across the wrap");
     for (int k = 0; k < 12; k++) send_frame(0, 1 + (k % 3), (k == 5) ? 2 : 0, 0);
@@ -1142,14 +1157,7 @@ module tb_reliability;
     resp_check(1, m_base[1] + 5);
     answered_psn  = m_base[1] + 1;
     answered_psn2 = m_base[1] + 5;
-    held_psn = m_next[1];
-    send_frame(1, 1, 0, 0, 0, 1);
-    send_frame(1, 1, 0, 0, 0, 1);
     peer_down(1);
-    // Frames that had started on the wire report their first beat late
-    sent_queue.push_back('{1, held_psn, 1'b0});
-    sent_queue.push_back('{1, held_psn + 24'd1, 1'b0});
-    settle();
     compare_all("down");
     check(peer_answered_busy[1], "answered frames keep the peer busy");
     send_frame(1, 3, 1, 1);
