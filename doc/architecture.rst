@@ -228,7 +228,9 @@ PSN is below 255 and below the peer's credit window.
 * ``hw_down_*``: a one-cycle request to put a peer DOWN at its retry limit.
   The register file makes the peer DOWN and answers with ``peer_down_*``.
 * ``peer_answered_busy`` marks peers with an answered frame, a pending or
-  running down scan, or a down-scan read in flight.
+  running down scan, or a down-scan read in flight. It also marks every
+  DOWN peer while the retransmit queue holds any frame, so that a frame of
+  the old session is never offered after the peer reopens.
 * ``resp_held`` is high while frames with responses of ``epoch_cur`` are
   outstanding. The lane holds ``form_next_ok`` low meanwhile, so that a PUT
   after a fence never reads its payload before an earlier GET has landed in

@@ -72,6 +72,7 @@ module mr_rel_retx #(
     output wire                 hw_down_valid,
     output wire [          7:0] hw_down_index,
     output wire [NUM_PEERS-1:0] retry_exceeded,
+    output wire [NUM_PEERS-1:0] retx_busy,
     output wire                 retx_idle,
     output wire                 cnt_timeout
 );
@@ -411,6 +412,10 @@ module mr_rel_retx #(
 
   assign retx_idle = !exp_valid_reg && !q_valid && !walk_valid_reg && !out_valid &&
       (inflight_reg == 3'd0);
+
+  // Keep a DOWN peer from reopening while frames may still be queued for it,
+  // so that no frame of the old session is offered in the new one
+  assign retx_busy = ~live_reg & {NUM_PEERS{!retx_idle}};
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, q_push_ready, out_push_ready};

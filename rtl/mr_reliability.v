@@ -164,6 +164,9 @@ module mr_reliability #(
   wire [  NUM_PEERS-1:0] fast_blocked;
   wire [9*NUM_PEERS-1:0] credit_window;
 
+  wire [  NUM_PEERS-1:0] ring_busy;
+  wire [  NUM_PEERS-1:0] retx_busy;
+
   // Descriptor ring
   wire [     PEER_W-1:0] ack_look_peer;
   wire [           23:0] ack_look_base_psn;
@@ -257,7 +260,7 @@ module mr_reliability #(
       .ret_push_down(ret_push_down),
       .ret_push_retry(ret_push_retry),
       .ret_room(ret_room),
-      .peer_answered_busy(peer_answered_busy),
+      .peer_answered_busy(ring_busy),
       .ring_idle(ring_idle),
       .cnt_dup_resp(cnt_dup_resp),
       .cnt_stray_resp(cnt_stray_resp)
@@ -427,6 +430,7 @@ module mr_reliability #(
       .hw_down_valid(hw_down_valid),
       .hw_down_index(hw_down_index),
       .retry_exceeded(retry_exceeded),
+      .retx_busy(retx_busy),
       .retx_idle(retx_idle),
       .cnt_timeout(cnt_timeout)
   );
@@ -446,6 +450,8 @@ module mr_reliability #(
       .throttle_peer(s_ack_peer[PEER_W-1:0]),
       .credit_window(credit_window)
   );
+
+  assign peer_answered_busy = ring_busy | retx_busy;
 
   // Idle
   reg idle_reg;
