@@ -861,6 +861,16 @@ module tb_reliability;
     cfg_retry_limit = 4'd3;
     retx_strict = 1;
     clear_logs();
+
+    // Frames acknowledged in time leave no deadline behind
+    n = timeouts_seen;
+    send_frame(p, 1, 0, 0);
+    send_frame(p, 2, 0, 0);
+    send_ack(p, m_next[p], 64'd0);
+    repeat (2 * (rto + RTO_SLACK)) @(posedge clk);
+    check(timeouts_seen == n, "no timeout once every sent frame is acknowledged");
+    release_slots();
+
     n = timeouts_seen;
     f0 = m_next[p];
     send_frame(p, 1, 0, 0);
