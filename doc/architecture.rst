@@ -283,8 +283,10 @@ Retransmission
 frame is sent while the base equals the sent PSN, when the base advances and
 sent frames remain, and after each timeout. It disarms the deadline when the
 base advances onto the sent PSN, and at peer open and down. Requests wait in
-one pending bit per peer, an arm and a disarm of the same peer cancel each
-other, and one arm and one disarm go to the wheel a cycle.
+a pending arm bit and a pending disarm bit per peer, and a later request
+replaces an earlier one of the same peer. In one cycle, open and down win
+over an arm, and an arm wins over the disarm of a base advance. One arm and
+one disarm go to the wheel a cycle.
 
 At an expiry the unit pulses ``cnt_timeout`` and compares the peer's retry
 count with ``cfg_retry_limit``. At the limit it pulses ``hw_down_*`` and
