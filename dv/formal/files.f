@@ -14,6 +14,7 @@ ${MR_ROOT}/rtl/mr_rel_credit.v
 ${MR_ROOT}/rtl/mr_reliability.v
 ${MR_ROOT}/rtl/mr_tx_arb.v
 ${MR_ROOT}/rtl/mr_atomic.v
+${MR_ROOT}/rtl/mr_timer_wheel.v
 ${MR_ROOT}/dv/formal/mr_fifo_fv.sv
 ${MR_ROOT}/dv/formal/mr_issue_window_fv.sv
 ${MR_ROOT}/dv/formal/mr_commit_fv.sv
@@ -21,3 +22,4 @@ ${MR_ROOT}/dv/formal/mr_axi_port_fv.sv
 ${MR_ROOT}/dv/formal/mr_reliability_fv.sv
 ${MR_ROOT}/dv/formal/mr_tx_arb_fv.sv
 ${MR_ROOT}/dv/formal/mr_atomic_fv.sv
+${MR_ROOT}/dv/formal/mr_timer_wheel_fv.sv
