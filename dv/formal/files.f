@@ -9,7 +9,6 @@ ${MR_ROOT}/rtl/mr_rel_ring.v
 ${MR_ROOT}/rtl/mr_rel_ack.v
 ${MR_ROOT}/rtl/mr_rel_retire.v
 ${MR_ROOT}/rtl/mr_rel_retx.v
-${MR_ROOT}/rtl/mr_timer_wheel.v
 ${MR_ROOT}/rtl/mr_rel_credit.v
 ${MR_ROOT}/rtl/mr_reliability.v
 ${MR_ROOT}/rtl/mr_tx_arb.v
