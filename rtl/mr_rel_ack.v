@@ -21,13 +21,21 @@ module mr_rel_ack #(
     // Peer state from the descriptor ring
     output wire [PEER_W-1:0] look_peer,
     input  wire [      23:0] look_base_psn,
-    input  wire [ OUT_W-1:0] look_out,
+    input  wire [ OUT_W-1:0] look_sent_low,
 
     // Descriptor reads
     output wire              rd_req,
     input  wire              rd_grant,
     output wire [PEER_W-1:0] rd_peer,
     output wire [      23:0] rd_psn,
+
+    // Fast retransmission rounds
+    output wire                 fast_valid,
+    input  wire                 fast_ready,
+    output wire [   PEER_W-1:0] fast_peer,
+    output wire [         23:0] fast_psn,
+    output wire [         64:0] fast_mask,
+    input  wire [NUM_PEERS-1:0] fast_blocked,
 
     output wire ack_idle,
     output wire cnt_bad_ack
@@ -39,6 +47,7 @@ module mr_rel_ack #(
   localparam [2:0] A_CALC2 = 3'd2;
   localparam [2:0] A_CUM = 3'd4;
   localparam [2:0] A_SACK = 3'd5;
+  localparam [2:0] A_FAST = 3'd6;
 
   integer              p;
 
@@ -61,6 +70,8 @@ module mr_rel_ack #(
   reg     [      23:0] ack_scan_psn;
   reg     [ OUT_W-1:0] ack_scan_left;
   reg                  bad_ack_reg;
+  reg     [      64:0] fast_mask_reg;
+  reg                  fast_go_reg;
 
   // Lowest set bit of a 64-bit mask
   function [5:0] first_set64;
@@ -75,10 +86,15 @@ module mr_rel_ack #(
   endfunction
 
   // Descriptor read requests
+  // The first frame of the cumulative walk is read in the range check cycle,
+  // which keeps the ACK to completion latency of a lone frame at 16 cycles.
   wire [5:0] sack_index = first_set64(ack_sack);
-  assign rd_req = ((ack_state == A_CUM) && (ack_scan_left != {OUT_W{1'b0}})) ||
+  wire calc_rd_req;
+  wire [23:0] calc_scan_psn;
+  assign rd_req = calc_rd_req || ((ack_state == A_CUM) && (ack_scan_left != {OUT_W{1'b0}})) ||
       ((ack_state == A_SACK) && (ack_sack != 64'd0));
-  assign rd_psn = (ack_state == A_CUM) ? ack_scan_psn : ack_psn_next + {18'd0, sack_index};
+  assign rd_psn = (ack_state == A_CALC2) ? calc_scan_psn :
+      (ack_state == A_CUM) ? ack_scan_psn : ack_psn_next + {18'd0, sack_index};
   assign rd_peer = ack_peer;
 
   assign s_ack_ready = (ack_state == A_IDLE);
@@ -90,7 +106,13 @@ module mr_rel_ack #(
       (ack_ptr_dist[OUT_W-1:0] <= ack_out);
   wire [OUT_W-1:0] ack_start = ack_ptr_ok ? ack_ptr_dist[OUT_W-1:0] : {OUT_W{1'b0}};
   wire [OUT_W-1:0] ack_span = ack_out - ack_dist[OUT_W-1:0];
-  wire ack_cum = (ack_dist[OUT_W-1:0] > ack_start);
+  // Compare with both starts side by side, then pick
+  wire ack_cum_from_ptr = (ack_dist[OUT_W-1:0] > ack_ptr_dist[OUT_W-1:0]);
+  wire ack_cum_from_base = (ack_dist[OUT_W-1:0] != {OUT_W{1'b0}});
+  wire ack_cum = ack_ptr_ok ? ack_cum_from_ptr : ack_cum_from_base;
+  wire [OUT_W-1:0] ack_cum_left = ack_dist[OUT_W-1:0] - ack_start;
+  assign calc_scan_psn = ack_ptr_ok ? ack_ptr_psn : ack_base_psn;
+  assign calc_rd_req   = (ack_state == A_CALC2) && !ack_abort && ack_valid_psn && ack_cum;
 
   // Read the peer state in the handshake cycle. An ACK that meets the opening
   // of its peer reads it again a cycle later, after the clear.
@@ -99,7 +121,7 @@ module mr_rel_ack #(
   wire [23:0] calc_psn = (ack_state == A_IDLE) ? s_ack_psn : ack_psn;
   assign look_peer = calc_peer;
 
-  // SACK bits beyond the next PSN are ignored
+  // SACK bits at or beyond the sent PSN are ignored, and the ACK counted
   reg [63:0] sack_window;
   integer b;
   always @(*) begin
@@ -107,6 +129,8 @@ module mr_rel_ack #(
       sack_window[b] = ({2'b00, b[6:0]} + 9'd1) < ack_span;
     end
   end
+
+  wire sack_beyond = ((ack_sack & ~sack_window) != 64'd0);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -128,7 +152,8 @@ module mr_rel_ack #(
             bad_ack_reg <= 1'b1;
             ack_state   <= A_IDLE;
           end else begin
-            ack_state <= A_CUM;
+            bad_ack_reg <= sack_beyond;
+            ack_state   <= A_CUM;
           end
         end
         A_CUM: begin
@@ -138,7 +163,11 @@ module mr_rel_ack #(
             ack_state <= A_SACK;
         end
         A_SACK: begin
-          if (ack_abort || (ack_sack == 64'd0)) ack_state <= A_IDLE;
+          if (ack_abort) ack_state <= A_IDLE;
+          else if (ack_sack == 64'd0) ack_state <= fast_go_reg ? A_FAST : A_IDLE;
+        end
+        A_FAST: begin
+          if (ack_abort || fast_ready) ack_state <= A_IDLE;
         end
         default: ack_state <= A_IDLE;
       endcase
@@ -156,13 +185,14 @@ module mr_rel_ack #(
       ack_ptr_dist <= ack_ptr[calc_peer] - look_base_psn;
       ack_ptr_psn <= ack_ptr[calc_peer];
       ack_base_psn <= look_base_psn;
-      ack_out <= look_out;
+      // Frames from the base to the sent PSN, at most 256
+      ack_out <= look_sent_low - look_base_psn[OUT_W-1:0];
       ack_psn_next <= calc_psn + 24'd1;
     end
     case (ack_state)
       A_CALC2: begin
-        ack_scan_psn <= ack_ptr_ok ? ack_ptr_psn : ack_base_psn;
-        ack_scan_left <= ack_cum ? ack_dist[OUT_W-1:0] - ack_start : {OUT_W{1'b0}};
+        ack_scan_psn <= rd_grant ? calc_scan_psn + 24'd1 : calc_scan_psn;
+        ack_scan_left <= !ack_cum ? {OUT_W{1'b0}} : rd_grant ? ack_cum_left - 1'b1 : ack_cum_left;
         ack_sack <= ack_sack & sack_window;
       end
       A_CUM: begin
@@ -189,6 +219,33 @@ module mr_rel_ack #(
       end
     end
   end
+
+  // Fast retransmission round
+  // Mark the frame at the ACK PSN and every frame below the highest SACK bit
+  // whose own bit is clear. The SACK bits are already limited to sent frames.
+  reg [63:0] sack_below_top;
+  always @(*) begin
+    sack_below_top = ack_sack;
+    sack_below_top = sack_below_top | (sack_below_top >> 1);
+    sack_below_top = sack_below_top | (sack_below_top >> 2);
+    sack_below_top = sack_below_top | (sack_below_top >> 4);
+    sack_below_top = sack_below_top | (sack_below_top >> 8);
+    sack_below_top = sack_below_top | (sack_below_top >> 16);
+    sack_below_top = sack_below_top | (sack_below_top >> 32);
+    sack_below_top = sack_below_top >> 1;
+  end
+
+  always @(posedge clk) begin
+    if (ack_state == A_CUM) begin
+      fast_mask_reg <= {~ack_sack & sack_below_top, 1'b1};
+      fast_go_reg   <= (ack_sack != 64'd0) && !fast_blocked[ack_peer];
+    end
+  end
+
+  assign fast_valid = (ack_state == A_FAST) && !ack_abort;
+  assign fast_peer = ack_peer;
+  assign fast_psn = ack_psn;
+  assign fast_mask = fast_mask_reg;
 
   assign ack_idle = (ack_state == A_IDLE);
   assign cnt_bad_ack = bad_ack_reg;
