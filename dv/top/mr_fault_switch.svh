@@ -9,6 +9,42 @@ class fault_entry;
   bit late;
 endclass
 
+// Frame selection: -1 in a field matches any value
+localparam int SELECT_ANY = -1;
+localparam int SELECT_DROP = 0;
+localparam int SELECT_COPY = 1;
+localparam int SELECT_HOLD = 2;
+
+// One rule picks frames of one direction by type, PSN and ACK PSN. From the nth matching frame
+// on, count frames (-1 for every one) are dropped, copied on delivery or held back.
+class frame_rule;
+  int src;
+  int dst;
+  int frame_type;
+  int psn;
+  int ack_psn;
+  int nth;
+  int count;
+  int action;
+  int matched;
+  int taken;
+  frame kept[$];
+  longint unsigned taken_at[$];
+
+  function bit picks(int from, int to, frame f);
+    if (src != SELECT_ANY && src != from) return 0;
+    if (dst != SELECT_ANY && dst != to) return 0;
+    if (frame_type != SELECT_ANY && frame_type != f.frame_type()) return 0;
+    if (psn != SELECT_ANY && psn != f.field(48, 3)) return 0;
+    if (ack_psn != SELECT_ANY && ack_psn != f.field(51, 3)) return 0;
+    return 1;
+  endfunction
+
+  function bit done();
+    return count >= 0 && taken >= count;
+  endfunction
+endclass
+
 class fault_switch;
   // Rates in frames per thousand, per direction
   int drop_rate[MAX_NODES][MAX_NODES];
@@ -34,6 +70,9 @@ class fault_switch;
   int delayed[MAX_NODES][MAX_NODES];
   int reordered[MAX_NODES][MAX_NODES];
   int overtaken[MAX_NODES][MAX_NODES];
+
+  // Rules that pick single frames
+  frame_rule rules[$];
 
   function new();
     delay_max = 1500;
@@ -137,6 +176,50 @@ class fault_switch;
       end
       lanes[s][d] = keep;
     end
+  endfunction
+
+  // Add a rule and return it, so that the test can read what it took
+  function frame_rule add_rule(int src, int dst, int frame_type, int psn = SELECT_ANY,
+                               int nth = 1, int count = 1, int action = SELECT_DROP,
+                               int ack_psn = SELECT_ANY);
+    frame_rule r = new();
+    r.src = src;
+    r.dst = dst;
+    r.frame_type = frame_type;
+    r.psn = psn;
+    r.ack_psn = ack_psn;
+    r.nth = nth;
+    r.count = count;
+    r.action = action;
+    rules.push_back(r);
+    return r;
+  endfunction
+
+  function void clear_rules();
+    rules.delete();
+  endfunction
+
+  // Apply the rules to a frame leaving src; 1 when the frame goes no further
+  function bit select(int src, int dst, frame f, longint unsigned cycle);
+    bit consumed = 0;
+    if (f.b.size() < 64) return 0;
+    foreach (rules[i]) begin
+      frame_rule r = rules[i];
+      if (consumed || r.done() || !r.picks(src, dst, f)) continue;
+      r.matched++;
+      if (r.matched < r.nth) continue;
+      r.taken++;
+      r.taken_at.push_back(cycle);
+      case (r.action)
+        SELECT_DROP: consumed = 1;
+        SELECT_HOLD: begin
+          r.kept.push_back(f);
+          consumed = 1;
+        end
+        default: r.kept.push_back(f.copy());
+      endcase
+    end
+    return consumed;
   endfunction
 
   function bit idle();

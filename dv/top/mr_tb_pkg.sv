@@ -66,6 +66,7 @@ package mr_tb_pkg;
   localparam int ST_DEST_NOT_UP = 'h07;
   localparam int ST_OVER_MTU = 'h08;
   localparam int ST_PEER_DOWN = 'h10;
+  localparam int ST_RETRY_EXCEEDED = 'h11;
 
   // Peer states
   localparam int PEER_DISABLED = 0;
@@ -382,6 +383,11 @@ package mr_tb_pkg;
       return predicted == ST_OK && (opcode == OP_PUT || opcode == OP_GET || atomic());
     endfunction
 
+    // Completed without an answer, so the request may or may not have executed at the peer
+    function bit given_up();
+      return status_seen == ST_PEER_DOWN || status_seen == ST_RETRY_EXCEEDED;
+    endfunction
+
     // Encode the header block and any data blocks the WQE occupies
     function void encode(ref byte unsigned image[]);
       image = new[occupied * 32];
@@ -514,8 +520,8 @@ package mr_tb_pkg;
       bit certain;
       if (w.opcode != OP_PUT && w.opcode != OP_GET) return;
       if (w.predicted != ST_OK) return;
-      if (!w.lost && w.status_seen != ST_OK && w.status_seen != ST_PEER_DOWN) return;
-      if (w.opcode == OP_GET && !w.lost && w.status_seen == ST_PEER_DOWN) return;
+      if (!w.lost && w.status_seen != ST_OK && !w.given_up()) return;
+      if (w.opcode == OP_GET && !w.lost && w.given_up()) return;
       certain = !w.lost && w.status_seen == ST_OK;
       for (int i = 0; i < w.length; i++) begin
         byte_move m = new();
@@ -705,6 +711,13 @@ package mr_tb_pkg;
     int atomic_replays[MAX_NODES];
     int atomic_sent[MAX_NODES];
     int last_ack_sent[MAX_NODES][NUM_PEERS];
+
+    // REQ frames by PSN, to match a frame sent again with its first copy
+    frame req_by_psn[MAX_NODES][NUM_PEERS][int];
+    int retx_frames[MAX_NODES];
+    int retx_counted[MAX_NODES];
+    int retx_pair[MAX_NODES][NUM_PEERS];
+    bit retx_same_payload;
     bit lenient[MAX_NODES][NUM_PEERS];
     int pending[MAX_NODES][int];
     longint unsigned cleared_at[MAX_NODES][int];
@@ -818,6 +831,7 @@ package mr_tb_pkg;
       peer_epoch[node][dest] = epoch;
       next_psn[node][dest] = 0;
       last_ack_sent[node][dest] = 0;
+      req_by_psn[node][dest].delete();
       forget_atomics(node, dest);
       answered_atomics[node][dest].delete();
       outstanding[node][dest].delete();
@@ -828,6 +842,7 @@ package mr_tb_pkg;
       for (int d = 0; d < NUM_PEERS; d++) begin
         peer_state[node][d] = PEER_DISABLED;
         lenient[node][d] = 1;
+        req_by_psn[node][d].delete();
         forget_atomics(node, d);
         outstanding[node][d].delete();
         expected_records[node][d].delete();
@@ -877,6 +892,7 @@ package mr_tb_pkg;
         captured.push_back(f.copy());
         capture_mask[node] &= ~(1 << f.frame_type());
       end
+      if (faults.select(node, dst, f, cycle)) return;
       if (hold_pair[node][dst]) begin
         held.push_back(f);
         return;
@@ -1040,6 +1056,14 @@ package mr_tb_pkg;
       int offset = 64;
       int epoch = -1;
       string tag = $sformatf("node %0d REQ psn %0d to node %0d", node, psn, dst);
+      int behind = psn_diff(next_psn[node][dst], psn);
+      if (behind >= 1 && behind <= 256 && req_by_psn[node][dst].exists(psn)) begin
+        request_sent_again(node, dst, f, psn);
+        return;
+      end
+      req_by_psn[node][dst][psn] = f;
+      if (req_by_psn[node][dst].exists((psn - 512) & 24'hFF_FFFF))
+        req_by_psn[node][dst].delete((psn - 512) & 24'hFF_FFFF);
       check(psn == next_psn[node][dst], $sformatf(
             "%s: PSN in sequence (expected %0d)", tag, next_psn[node][dst]));
       next_psn[node][dst] = (psn + 1) & 24'hFF_FFFF;
@@ -1132,6 +1156,28 @@ package mr_tb_pkg;
       outstanding[node][dst].push_back(s);
       check(outstanding[node][dst].size() <= 256, {
             tag, ": at most 256 frames from the oldest unretired"});
+    endfunction
+
+    // A frame sent again keeps its PSN and its records
+    function void request_sent_again(int node, int dst, frame f, int psn);
+      frame first = req_by_psn[node][dst][psn];
+      int offset = 64;
+      bit same = (f.b.size() == first.b.size() && f.b[62] == first.b[62]);
+      string tag = $sformatf("node %0d REQ psn %0d to node %0d sent again", node, psn, dst);
+      retx_frames[node]++;
+      retx_pair[node][dst]++;
+      if (verbose) $display("[%0d] %s", cycle, tag);
+      for (int r = 0; r < first.b[62] && same && offset + 16 <= f.b.size(); r++) begin
+        int op = first.b[offset] >> 4;
+        int rlen = (first.field(offset, 2) & 12'hFFF) + 1;
+        int bytes = op == OP_PUT ? round16(rlen) : ((op == OP_FADD || op == OP_CAS) ? 16 : 0);
+        for (int i = 0; i < 16 + bytes && offset + i < f.b.size(); i++)
+        if (f.b[offset+i] != first.b[offset+i] && (i < 16 || op != OP_PUT || retx_same_payload))
+          same = 0;
+        offset += 16 + bytes;
+      end
+      check(same, $sformatf("%s: records and operands as first sent (%0d and %0d bytes)", tag,
+                            f.b.size(), first.b.size()));
     endfunction
 
     // A RESP answers the REQ with its PSN, record for record

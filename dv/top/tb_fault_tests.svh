@@ -858,6 +858,7 @@ task automatic check_fault_counters(string label, bit ordered);
     counter_expect[n][CNT_RX_DUP_RESP] = -1;
     counter_expect[n][CNT_RX_STRAY_RESP] = -1;
     counter_expect[n][CNT_RX_BAD_ACK] = -1;
+    if (net.faults.dropped[0][1] + net.faults.dropped[1][0] > 0) counter_expect[n][CNT_TIMEOUTS] = -1;
   end
   check_counters(label);
   clear_fault_counts();
@@ -934,8 +935,13 @@ endtask
 task automatic fault_rounds(string name, int drop, int dup, int reorder, int delay, bit ordered,
                             int count = 64, int limit = 300000);
   int rounds;
+  int rto;
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 4;
+  if (!$value$plusargs("RTO=%d", rto)) rto = 8192;
   fault_bring_up();
+
+  // Lost frames wait for the timer when no later frame shows the hole
+  if (drop > 0) for (int n = 0; n < NODES; n++) hosts[n].write_reg(REG_RTO, rto);
   net.faults.set_pair(0, 1, drop, dup, reorder, delay);
   for (int r = 0; r < rounds; r++) begin
     string label;
@@ -971,10 +977,12 @@ task automatic test_fault_delay();
 endtask
 
 task automatic test_fault_mix();
-  fault_rounds("fault_mix", 0, 100, 100, 100, 0);
+  int drop;
+  if (!$value$plusargs("DROP=%d", drop)) drop = 0;
+  fault_rounds("fault_mix", drop, 100, 100, 100, 0);
 endtask
 
-// No retransmission yet: a dropped frame leaves its requests without a CQE
+// One frame in a hundred lost each way, recovered by retransmission
 task automatic test_fault_drop();
-  fault_rounds("fault_drop", 10, 0, 0, 0, 1, 400, 20000);
+  fault_rounds("fault_drop", 10, 0, 0, 0, 1, 400, 100000);
 endtask

@@ -370,3 +370,99 @@ task automatic test_latency();
   port_monitor_on = 0;
   check_counters("latency");
 endtask
+
+//----------------------------------------------------------------------------
+// Committed rate under loss
+//----------------------------------------------------------------------------
+
+// The rate bench twice, first without loss and then with frames dropped each way, each rate
+// counted from the CQEs written between the end of episode 2 and the end of episode E-2
+task automatic test_rate_loss();
+  int episodes;
+  int drop;
+  int rto;
+  int peers = NODES - 1;
+  real rate[2];
+  real ratio;
+  if (!$value$plusargs("EPISODES=%d", episodes)) episodes = 16;
+  if (!$value$plusargs("DROP=%d", drop)) drop = 10;
+  if (!$value$plusargs("RTO=%d", rto)) rto = 8192;
+  check(peers >= 1, "the rate bench has peers");
+  check(episodes >= 6, "enough episodes to leave out the ramp and the drain");
+
+  // Bring up node 0 and its peers
+  for (int n = 0; n < NODES; n++) begin
+    hosts[n].configure(4096, 64);
+    hosts[n].setup_rings(RING_LOG2, RING_LOG2);
+    hosts[n].write_reg(REG_RTO, rto);
+  end
+  for (int d = 1; d < NODES; d++) begin
+    hosts[0].write_peer(d, PEER_UP, 1);
+    hosts[d].write_peer(0, PEER_UP, 1);
+  end
+  start_services();
+  clear_all_counters();
+  fill_region(0, LOCAL_BASE, 4096);
+
+  for (int phase = 0; phase < 2; phase++) begin
+    string label = phase == 0 ? "rate_loss without loss" : "rate_loss with loss";
+    int start_count = hosts[0].cq_count;
+    bit posting = 1;
+    longint unsigned window_start = 0, window_end = 0;
+    int dropped = 0;
+    int sent_again = net.retx_frames[0];
+
+    // Drop frames each way between node 0 and every peer
+    if (phase == 1) for (int d = 1; d < NODES; d++) net.faults.set_pair(0, d, drop, 0, 0, 0);
+    $display("[%0t] %s: %0d episodes of %0d PUTs of 64 bytes to %0d peers, %0d frames in 1000 dropped each way, RTO %0d",
+             $time, label, episodes, EPISODE, peers, phase == 0 ? 0 : drop, rto);
+    fork
+      begin
+        for (int e = 0; e < episodes; e++) begin
+          wqe list[$];
+          for (int i = 0; i < EPISODE; i++)
+          list.push_back(make_put(0, 1 + i % peers, 64, 64 * (i / peers) + 4096 * e,
+                                  64 * (i % 64)));
+          post_episode(list, 0);
+        end
+        posting = 0;
+      end
+      begin
+        while (posting || hosts[0].cq_count < hosts[0].posted.size()) begin
+          @(posedge clk);
+          if (window_start == 0 && hosts[0].cq_count - start_count >= 2 * EPISODE)
+            window_start = net.cycle;
+          if (window_end == 0 && hosts[0].cq_count - start_count >= (episodes - 2) * EPISODE)
+            window_end = net.cycle;
+        end
+      end
+    join
+    finish_episode(label, 600000);
+    for (int d = 1; d < NODES; d++) begin
+      dropped += net.faults.dropped[0][d] + net.faults.dropped[d][0];
+      net.faults.set_pair(0, d, 0, 0, 0, 0);
+    end
+
+    // Committed payload rate in the window
+    rate[phase] = real'((episodes - 4) * EPISODE * 64 * 8) /
+        (real'(window_end - window_start) * 1.739);
+    $display("[%0t] %s: %0d requests committed in %0d cycles, %0.1f Gb/s of payload, %0d frames dropped, %0d sent again",
+             $time, label, (episodes - 4) * EPISODE, window_end - window_start, rate[phase],
+             dropped, net.retx_frames[0] - sent_again);
+    if (phase == 1) check(dropped > 0, "rate_loss: frames were dropped");
+  end
+
+  // Loss target
+  ratio = 100.0 * rate[1] / rate[0];
+  $display("[%0t] rate_loss: committed rate with loss %0.1f%% of the rate without, target 70%%, %s",
+           $time, ratio, ratio >= 70.0 ? "met" : "missed");
+  check(ratio >= 70.0, $sformatf("rate_loss: committed rate %0.1f%% of the loss-free rate", ratio));
+  for (int n = 0; n < NODES; n++) begin
+    counter_expect[n][CNT_RX_DUP_REQ] = -1;
+    counter_expect[n][CNT_RX_EXECUTING] = -1;
+    counter_expect[n][CNT_RX_OUT_OF_WINDOW] = -1;
+    counter_expect[n][CNT_RX_BAD_ACK] = -1;
+    counter_expect[n][CNT_TIMEOUTS] = -1;
+  end
+  check_counters("rate_loss");
+endtask

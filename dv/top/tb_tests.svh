@@ -138,6 +138,7 @@ task automatic clear_all_counters();
     for (int t = 0; t < 4; t++) base_tx[n][t] = net.tx_frames[n][t];
     base_rx[n] = net.rx_delivered[n];
     base_wqe_errors[n] = count_wqe_errors(n);
+    net.retx_counted[n] = net.retx_frames[n];
     for (int c = 0; c < NUM_COUNTERS; c++) counter_expect[n][c] = -2;
   end
 endtask
@@ -164,6 +165,7 @@ task automatic check_counters(string label);
     expected[CNT_TX_RESP] = net.tx_frames[n][FT_RESP] - base_tx[n][FT_RESP];
     expected[CNT_TX_ACK] = net.tx_frames[n][FT_ACK] - base_tx[n][FT_ACK];
     expected[CNT_WQE_ERRORS] = count_wqe_errors(n) - base_wqe_errors[n];
+    expected[CNT_RETRANSMITS] = net.retx_frames[n] - net.retx_counted[n];
     expected[CNT_CQ_FULL_STALLS] = -1;
     for (int c = 0; c < NUM_COUNTERS; c++)
     if (counter_expect[n][c] != -2) expected[c] = counter_expect[n][c];
@@ -1030,6 +1032,8 @@ endtask
 
 `include "tb_atomic_tests.svh"
 
+`include "tb_retx_tests.svh"
+
 task automatic run_test(string name);
   case (name)
     "put_get": test_put_get();
@@ -1074,6 +1078,16 @@ task automatic run_test(string name);
     "atomic_window": test_atomic_window();
     "atomic_dup": test_atomic_dup();
     "atomic_mix": test_atomic_mix();
+    "retx_timeout": test_retx_timeout();
+    "retx_fast": test_retx_fast();
+    "retx_bad_ack": test_retx_bad_ack();
+    "retx_wrap_ack": test_retx_wrap_ack();
+    "retx_head_full": test_retx_head_full();
+    "retx_atomic_ack": test_retx_atomic_ack();
+    "retx_fence_pred": test_retx_fence_pred();
+    "retx_fence_full": test_retx_fence_full();
+    "retx_limit": test_retx_limit();
+    "rate_loss": test_rate_loss();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
