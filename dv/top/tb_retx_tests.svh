@@ -420,6 +420,7 @@ endtask
 // Atomics sent again after a lost RESP or REQ while another engine adds to the same word
 task automatic test_retx_atomic_ack();
   int rto = 6000;
+  int target = 2;
   int posting;
   if (NODES < 3) $fatal(1, "retx_atomic_ack needs three engines");
   atomic_bring_up();
@@ -428,14 +429,14 @@ task automatic test_retx_atomic_ack();
   for (int mode = 0; mode < 2; mode++) begin
     frame_rule rule;
     int values[NUM_COUNTERS];
-    int psn = net.next_psn[0][2];
-    int retx_start = net.retx_pair[0][2];
-    int replays = net.atomic_replays[2];
+    int psn = net.next_psn[0][target];
+    int retx_start = net.retx_pair[0][target] + net.retx_pair[1][target];
+    int replays = net.atomic_replays[target];
     int again;
     string label = $sformatf("retx_atomic_ack %s lost", mode == 0 ? "RESP" : "REQ");
     $display("[%0t] %s: nodes 0 and 1 add to one word of node 2", $time, label);
-    if (mode == 0) rule = net.faults.add_rule(2, 0, FT_RESP);
-    else rule = net.faults.add_rule(0, 2, FT_REQ, psn);
+    if (mode == 0) rule = net.faults.add_rule(target, 0, FT_RESP);
+    else rule = net.faults.add_rule(0, target, FT_REQ, psn);
 
     // Both requesters post at once
     posting = 2;
@@ -443,7 +444,7 @@ task automatic test_retx_atomic_ack();
       automatic int k = n;
       fork
         begin
-          post_adds(k, 2, 24, 4, 150);
+          post_adds(k, target, 24, 4, 150);
           posting--;
         end
       join_none
@@ -452,22 +453,23 @@ task automatic test_retx_atomic_ack();
     finish_atomic_episode(label, 4 * rto + 40000);
     check(rule.taken == 1, $sformatf("%s: the switch dropped one frame (%0d)", label, rule.taken));
 
-    // Every copy that reached node 2 counted as a duplicate, none executed again
-    again = net.retx_pair[0][2] - retx_start;
-    hosts[2].read_counters(values);
+    // Every copy that reached node 2 counted as a duplicate, none executed again. Node 1 may
+    // send frames again too, when a SACK shows a frame that was still executing.
+    again = net.retx_pair[0][target] + net.retx_pair[1][target] - retx_start;
+    hosts[target].read_counters(values);
     $display("[%0t] %s: %0d frames sent again, %0d answered again from the replay cache, RX_DUP_REQ %0d, RX_EXECUTING %0d",
-             $time, label, again, net.atomic_replays[2] - replays, values[CNT_RX_DUP_REQ],
+             $time, label, again, net.atomic_replays[target] - replays, values[CNT_RX_DUP_REQ],
              values[CNT_RX_EXECUTING]);
     check(again >= 1, $sformatf("%s: the frame was sent again", label));
     check(values[CNT_RX_DUP_REQ] + values[CNT_RX_EXECUTING] == again - mode, $sformatf(
           "%s: %0d copies reached node 2 after the first, counted %0d", label, again - mode,
           values[CNT_RX_DUP_REQ] + values[CNT_RX_EXECUTING]));
     if (mode == 0) begin
-      check(net.atomic_replays[2] - replays >= 1, {label, ": the lost answer was sent again"});
+      check(net.atomic_replays[target] - replays >= 1, {label, ": the lost answer was sent again"});
       counter_expect[0][CNT_TIMEOUTS] = 1;
     end else counter_expect[0][CNT_TIMEOUTS] = -1;
-    counter_expect[2][CNT_RX_DUP_REQ] = -1;
-    counter_expect[2][CNT_RX_EXECUTING] = -1;
+    counter_expect[target][CNT_RX_DUP_REQ] = -1;
+    counter_expect[target][CNT_RX_EXECUTING] = -1;
     check_counters(label);
     net.faults.clear_rules();
     hosts[0].cycles(rto + 500);
