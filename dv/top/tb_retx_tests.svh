@@ -389,20 +389,16 @@ task automatic test_retx_head_full();
 
   // The fast copy lost as well, so the timer sends the head
   head_full_case("retx_head_full 256 frames, fast copy lost", 300, 2, rto, 255, 256, 1);
+endtask
 
-  // A credit window of four frames, in a new session
+// The same with a credit window of four frames, set before the peers go UP
+task automatic test_retx_head_credit();
+  int rto = 20000;
+  for (int n = 0; n < NODES; n++) hosts[n].write_reg(REG_CREDIT_MAX, 4);
+  retx_bring_up(rto, 64, 0);
+  head_full_case("retx_head_credit window 4", 20, 1, rto, 4, 4, 0);
   hosts[0].cycles(rto + 500);
-  $display("[%0t] retx_head_full: new session with CREDIT_MAX 4", $time);
-  hosts[0].write_reg(REG_CREDIT_MAX, 4);
-  hosts[0].write_peer(1, PEER_DOWN, 1);
-  hosts[0].write_peer(1, PEER_UP, 2);
-  hosts[0].wait_peer(1, PEER_UP, 2);
-  hosts[1].write_peer(0, PEER_DOWN, 1);
-  hosts[1].write_peer(0, PEER_UP, 2);
-  hosts[1].wait_peer(0, PEER_UP, 2);
-  review_start();
-  clear_all_counters();
-  head_full_case("retx_head_full credit window 4", 20, 1, rto, 4, 4, 0);
+  head_full_case("retx_head_credit window 4, fast copy lost", 20, 2, rto, 4, 4, 1);
 endtask
 
 // Post FADDs to one word, a few at a time
@@ -632,7 +628,9 @@ task automatic test_retx_limit();
   psn = net.next_psn[0][1];
   net.faults.drop_rate[0][1] = 1000;
 
-  // Three epochs, each with requests to the lost peer and to a live one
+  // Three epochs, each with requests to the lost peer and to a live one. Those of the first
+  // epoch are sent and must exceed the retry limit. Later ones may be in a frame, queued or not
+  // yet decoded when the peer goes DOWN.
   list.push_back(make_put(0, 1, 1024, 0, 0));
   list.push_back(make_get(0, 1, 512, 2048, 20000));
   list.push_back(make_put(0, 2, 256, 0, 1024));
@@ -655,7 +653,10 @@ task automatic test_retx_limit();
     to_peer.push_back(list[i]);
     list[i].allowed.delete();
     list[i].allowed.push_back(ST_RETRY_EXCEEDED);
-    if (list[i].epoch > list[0].epoch) list[i].allowed.push_back(ST_PEER_DOWN);
+    if (list[i].epoch > list[0].epoch) begin
+      list[i].allowed.push_back(ST_PEER_DOWN);
+      list[i].allowed.push_back(ST_DEST_NOT_UP);
+    end
   end
   $display("[%0t] retx_limit: peer 1 unreachable, RTO %0d, RETRY_LIMIT %0d", $time, rto, limit);
 

@@ -1083,6 +1083,7 @@ task automatic run_test(string name);
     "retx_bad_ack": test_retx_bad_ack();
     "retx_wrap_ack": test_retx_wrap_ack();
     "retx_head_full": test_retx_head_full();
+    "retx_head_credit": test_retx_head_credit();
     "retx_atomic_ack": test_retx_atomic_ack();
     "retx_fence_pred": test_retx_fence_pred();
     "retx_fence_full": test_retx_fence_full();
