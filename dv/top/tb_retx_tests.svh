@@ -529,7 +529,9 @@ endtask
 // Fenced frames fill the payload buffer while the frame before the fence waits for the timer
 task automatic test_retx_fence_full();
   int rto = 8000;
-  int count = 100;
+  int count;
+  int length;
+  int total;
   longint unsigned low = LOCAL_BASE + 65536;
   longint unsigned high = low + 8 * 4096;
   wqe list[$];
@@ -541,6 +543,9 @@ task automatic test_retx_fence_full();
   longint unsigned last_read = 0;
   longint unsigned answer;
   int early = 0;
+  if (!$value$plusargs("FENCED_PUTS=%d", count)) count = 100;
+  if (!$value$plusargs("FENCED_LENGTH=%d", length)) length = 4096;
+  total = count * ((length + 63) / 64);
   retx_bring_up(rto);
   fill_region(0, low, 8 * 4096);
   psn = net.next_psn[0][1];
@@ -549,10 +554,10 @@ task automatic test_retx_fence_full();
   // One PUT, a fence and 400 KB of PUTs behind it
   list.push_back(make_put(0, 1, 4096, 0, 0));
   for (int i = 0; i < count; i++)
-  list.push_back(make_put(0, 1, 4096, 32768 + 4096 * (i % 8), 65536 + 4096 * (i % 8), 0, i == 0));
+  list.push_back(make_put(0, 1, length, 32768 + 4096 * (i % 8), 65536 + 4096 * (i % 8), 0, i == 0));
   first_read = retx_read_at[0].size();
-  $display("[%0t] retx_fence_full: PSN %0d lost, %0d fenced PUTs of 4096 bytes behind it", $time,
-           psn, count);
+  $display("[%0t] retx_fence_full: PSN %0d lost, %0d fenced PUTs of %0d bytes behind it", $time,
+           psn, count, length);
   post_all(0, list);
   finish_episode("retx_fence_full", 200000);
   check(rule.taken == 1, "retx_fence_full: the first PUT was lost");
@@ -568,9 +573,9 @@ task automatic test_retx_fence_full();
     last_read = retx_read_at[0][i];
   end
   $display("[%0t] retx_fence_full: %0d of %0d fenced payload beats read before the copy left, the last %0d cycles before it",
-           $time, beats, count * 64, copies[1].t_first - last_read);
-  check(beats > 0 && beats < count * 64, $sformatf(
-        "retx_fence_full: the fenced lookahead stopped short (%0d of %0d beats)", beats, count * 64));
+           $time, beats, total, copies[1].t_first - last_read);
+  check(beats > 0 && beats < total, $sformatf(
+        "retx_fence_full: the fenced lookahead stopped short (%0d of %0d beats)", beats, total));
   check(copies[1].t_first - last_read > 1000, $sformatf(
         "retx_fence_full: no fenced read for %0d cycles before the copy left",
         copies[1].t_first - last_read));
