@@ -783,36 +783,84 @@ the CQE.
 Protocol model
 --------------
 
-The PSN, selective acknowledgment, duplicate window, replay cache and
-session epoch rules are checked by a Murphi model (``model/mr_protocol.m``,
-``make model``) at the smallest size at which requests collide: a 3-bit PSN
-space, a window of two frames, a one-bit selective bitmap, a two-entry
-replay cache and channels of three messages each way that lose, duplicate
-and reorder. A PUT, a fenced FADD and, after both ends reopen the link with a
-new epoch, a second FADD are carried. The model checks that every frame
-executes at most once, that a retired frame has executed exactly once, that
-FADD results are those of their execution, that completions follow ring
-order, that the fenced frame leaves only after the frame before it retires,
-that the outstanding count never underflows and that the work can always
-complete. It found no error. Variants with one rule removed each fail, which
-shows that the rules above are needed:
+The PSN, selective acknowledgment, duplicate window, replay cache, session
+epoch and retransmission rules are checked by a Murphi model
+(``model/mr_protocol.m``, ``make model``) at the smallest size at which
+requests collide: a 3-bit PSN space, a receive window of two frames, a credit
+window that halves to one frame and grows back, a one-bit selective bitmap,
+a two-entry replay cache, a retry limit of one and channels of two messages
+each way that lose, duplicate and reorder. The requester forms a PUT, a FADD
+and a fenced PUT, and after both ends reopen the link with a new epoch a
+second FADD. The fence also waits for a frame of the earlier fence epoch at
+another destination, which retires at any time, so a formed frame can wait
+at the base PSN without being sent.
+
+The requester follows the rules of Retransmission and Credit window above.
+A frame takes its PSN when it is formed and is sent later, in PSN order, so
+the model keeps the next, sent and base PSNs. The deadline covers the sent
+frames, and an expiry, which may come at any time while it is set, sends the
+oldest unretired frame again when it is open, or takes the destination DOWN
+at the retry limit. An ACK whose SACK bit is set sends the open frame at its
+ACK PSN again. The model checks that:
+
+* every frame executes at most once, and a frame that retires normally has
+  executed exactly once,
+* a frame completed with PEER_DOWN never executes, and no frame executes in
+  a session other than its own,
+* FADD results are those of their execution,
+* completions follow ring order, and no RESP data lands after its
+  completion,
+* a fenced frame leaves only after the frames ahead of it retired,
+* the outstanding count never underflows and the base, sent and next PSNs
+  stay in order,
+* the responder's received bits and ACK PSN, and every ACK PSN and SACK bit
+  in flight, name only sent PSNs,
+* the work can always complete.
+
+It explores 475,972 states in about a minute and found no error. With the
+retry limit taken out, a destination never goes DOWN, and every frame can
+still complete normally. Variants with one rule removed each fail, which
+shows that the rules above are needed (``model/variants.sh`` runs them):
 
 * answering duplicates only inside the window (no range below the ACK PSN)
-  can leave a requester retransmitting forever after a lost ACK,
-* taking an ACK PSN outside the sent range retires frames that never
-  executed,
-* ignoring the session epoch executes a frame of the old session again,
-* retransmitting a frame that has not left TX breaks the fence,
+  leaves a requester retransmitting forever after a lost ACK when there is
+  no retry limit,
+* taking an ACK PSN outside the range from the base PSN retires a frame that
+  never executed,
+* ignoring the session epoch accepts a frame of the old session in the new
+  one,
+* letting the deadline cover formed frames sends a frame before its first
+  transmission, so the responder holds a PSN beyond the sent PSN,
 * answering a duplicate FADD from memory instead of the replay cache returns
   a wrong result,
-* acting on a second copy of a RESP underflows the outstanding count.
+* acting on a second copy of a RESP underflows the outstanding count,
+* clearing the deadline when the oldest frame retires, while a later sent
+  frame is unretired, leaves a lost frame unsent forever,
+* completing answered frames when the destination goes DOWN lands RESP data
+  after its completion.
 
-Writing the model settled these rules: only frames that have left TX are
-retransmitted; a RESP or ACK of another epoch is dropped; a RESP for a frame
-that has no response records is unexpected and dropped; both ends reopen a
-session only when the old one is quiet. The model leaves out several records
-per frame, the response credit, the key checks and NAKs, and DOWN requested
-by software in mid-operation.
+Bounding ACK PSNs and SACK bits by the sent PSN, instead of the next PSN,
+changes nothing in the model. A responder acknowledges only frames it has
+received, so an ACK can name a PSN past the sent PSN only when it is
+corrupt or comes from a PSN space that has wrapped, which the model leaves
+out.
+
+Writing the model settled these rules:
+
+* only frames that have been sent are retransmitted, time out or use
+  retries,
+* a RESP or ACK of another epoch is dropped,
+* a RESP for a frame that has no response records is unexpected and dropped,
+* a duplicate atomic whose cache entry holds another sequence number is
+  answered with zero, and the requester drops that RESP,
+* both ends reopen a session only when the old one is quiet.
+
+The model leaves out several records per frame, the response credit, the
+key checks and NAKs, DOWN requested by software in mid-operation, the order
+of retransmissions behind new frames in TX, and all timing (RTO, the timer
+resolution and the spacing of fast retransmissions). It needs about a
+minute on two threads with channels of two messages. With three messages
+each way it had not finished after five minutes.
 
 A second model (``model/mr_rx_pipeline.m``) follows one source's receive
 window cycle by cycle: classification reads the table in one cycle and

@@ -1,17 +1,28 @@
 -- Meadowlark-RMA transport protocol, message level
---
--- One requester and one responder with a 3-bit PSN space, a window of two
--- frames, a one-bit selective bitmap and a two-entry replay cache. Both
--- channels hold three messages and lose, duplicate and reorder them. Frame 0
--- is a PUT and frame 1 a fenced FADD in session 0, and frame 2 a FADD in
--- session 1 after both ends reopen the link with a new epoch.
+
+-- Frames: 0 PUT, 1 FADD and 2 fenced PUT in session 0, 3 FADD in session 1.
+-- Each RULE_* constant keeps one rule, and false gives a variant that must fail
+-- (model/variants.sh). With LIMIT_RETRIES false a peer never goes DOWN, so
+-- the liveness property then asks that every frame can complete normally.
 
 const
   PSN_MOD: 8;
   WIN: 2;
-  NF: 3;
-  CHAN: 3;
+  NF: 4;
+  CHAN: 2;
   CACHE: 2;
+  RETRY_LIMIT: 1;
+  LIMIT_RETRIES: true;
+
+  RULE_DUP_BELOW: true;
+  RULE_ACK_RANGE: true;
+  RULE_ACK_TO_SENT: true;
+  RULE_EPOCH: true;
+  RULE_SENT_ONLY: true;
+  RULE_REPLAY_CACHE: true;
+  RULE_FIRST_RESP: true;
+  RULE_REARM: true;
+  RULE_LAND_AT_DOWN: true;
 
 type
   psn_t: 0..PSN_MOD-1;
@@ -19,22 +30,24 @@ type
   epoch_t: 0..1;
   value_t: 0..3;
   seq_t: 0..3;
-  fstate_t: enum { F_UNSENT, F_OPEN, F_RETIRED };
+  credit_t: 1..WIN;
+  fstate_t: enum {
+    F_QUEUED, F_FORMED, F_OPEN, F_ANSWERED,
+    F_OK, F_RETRY_EXCEEDED, F_PEER_DOWN
+  };
   op_t: enum { OP_PUT, OP_FADD };
   kind_t: enum { M_REQ, M_ACK, M_RESP };
 
   msg_t: record
     kind: kind_t;
     epoch: epoch_t;
-    op: op_t;
     psn: psn_t;
-    seq: seq_t;
     cum: psn_t;
     sack: boolean;
     value: value_t;
   end;
 
-  slot_t: 0..CHAN-1;
+  slot_t: scalarset(CHAN);
   chan_t: array [slot_t] of msg_t;
   chan_valid_t: array [slot_t] of boolean;
   cache_t: record
@@ -51,22 +64,26 @@ var
   to_req_v: chan_valid_t;
 
   -- requester
+  rq_up: boolean;
   rq_epoch: epoch_t;
   fst: array [frame_t] of fstate_t;
   rq_next: psn_t;
+  rq_sent: psn_t;
   rq_base: psn_t;
+  rq_retry: 0..RETRY_LIMIT;
+  rq_armed: boolean;
+  rq_credit: credit_t;
   rq_commit: 0..NF;
   rq_outstanding: 0..NF;
   result: array [frame_t] of value_t;
+  other_done: boolean;
 
   -- responder
   rs_epoch: epoch_t;
   rs_cum: psn_t;
   rs_recv: array [psn_t] of boolean;
   rs_done: array [psn_t] of boolean;
-  rs_queue: array [0..WIN-1] of psn_t;
-  rs_queue_op: array [0..WIN-1] of op_t;
-  rs_queue_seq: array [0..WIN-1] of seq_t;
+  rs_queue: array [0..WIN-1] of frame_t;
   rs_count: 0..WIN;
   rs_ack_pending: boolean;
   mem: value_t;
@@ -75,47 +92,77 @@ var
   -- observers
   exec_count: array [frame_t] of 0..2;
   exec_value: array [frame_t] of value_t;
+  land_pending: array [frame_t] of boolean;
   finished: boolean;
 
 -- Frame table
 function frame_op(f: frame_t): op_t;
 begin
-  if f = 0 then return OP_PUT; else return OP_FADD; endif;
+  if f = 1 | f = 3 then return OP_FADD; else return OP_PUT; endif;
 end;
 
 function frame_epoch(f: frame_t): epoch_t;
 begin
-  if f = 2 then return 1; else return 0; endif;
+  if f = 3 then return 1; else return 0; endif;
 end;
 
 function frame_psn(f: frame_t): psn_t;
 begin
-  if f = 2 then return 0; else return f; endif;
+  if f = 3 then return 0; else return f; endif;
 end;
 
 function frame_seq(f: frame_t): seq_t;
 begin
-  if f = 1 then return 0; else return 1; endif;
+  if f = 3 then return 1; else return 0; endif;
 end;
 
 function frame_fence(f: frame_t): boolean;
 begin
-  return f = 1;
-end;
-
-function frame_of(e: epoch_t; p: psn_t): frame_t;
-begin
-  if e = 1 then return 2; else return p; endif;
+  return f = 2;
 end;
 
 function frame_exists(e: epoch_t; p: psn_t): boolean;
 begin
-  if e = 1 then return p = 0; else return p <= 1; endif;
+  if e = 1 then return p = 0; else return p <= 2; endif;
+end;
+
+function frame_of(e: epoch_t; p: psn_t): frame_t;
+begin
+  if e = 1 then return 3; else return p; endif;
 end;
 
 function dist(a: psn_t; b: psn_t): psn_t;
 begin
   return (a + PSN_MOD - b) % PSN_MOD;
+end;
+
+function retired(f: frame_t): boolean;
+begin
+  return fst[f] = F_OK | fst[f] = F_RETRY_EXCEEDED | fst[f] = F_PEER_DOWN;
+end;
+
+-- Frames ahead of the fence, here and at the other destination, retired
+function fence_clear(f: frame_t): boolean;
+begin
+  return !frame_fence(f) | (retired(0) & retired(1) & other_done);
+end;
+
+-- Frames that a deadline covers: sent ones, or in the variant formed ones
+function timed(f: frame_t): boolean;
+begin
+  if RULE_SENT_ONLY then
+    return fst[f] = F_OPEN | fst[f] = F_ANSWERED;
+  else
+    return fst[f] = F_FORMED | fst[f] = F_OPEN | fst[f] = F_ANSWERED;
+  endif;
+end;
+
+function any_timed(): boolean;
+begin
+  for f: frame_t do
+    if frame_epoch(f) = rq_epoch & timed(f) then return true; endif;
+  endfor;
+  return false;
 end;
 
 -- Send a message if the channel has room, else it is lost
@@ -157,6 +204,18 @@ begin
   to_req_v[i] := false;
 end;
 
+-- Put a copy of a REQ frame on the wire
+procedure send_req(f: frame_t);
+var m: msg_t;
+begin
+  assert fence_clear(f) "a fenced frame leaves before the frames ahead of it retired";
+  undefine m;
+  m.kind := M_REQ;
+  m.epoch := frame_epoch(f);
+  m.psn := frame_psn(f);
+  send_to_resp(m);
+end;
+
 -- Build the responder's acknowledgment fields
 function ack_msg(k: kind_t; p: psn_t; v: value_t): msg_t;
 var m: msg_t;
@@ -164,56 +223,101 @@ begin
   undefine m;
   m.kind := k;
   m.epoch := rs_epoch;
-  m.op := OP_PUT;
-  m.psn := p;
-  m.seq := 0;
+  if k = M_RESP then
+    m.psn := p;
+    m.value := v;
+  endif;
   m.cum := rs_cum;
   m.sack := rs_done[(rs_cum + 1) % PSN_MOD];
-  m.value := v;
   return m;
 end;
 
--- Retire an open frame
-procedure retire(f: frame_t);
+-- Set or clear the deadline after a change of the unretired frames
+procedure update_deadline(oldest_retired: boolean);
 begin
-  assert exec_count[f] = 1 "frame retired without exactly one execution";
-  assert rq_outstanding > 0 "outstanding count underflows";
-  rq_outstanding := rq_outstanding - 1;
-  fst[f] := F_RETIRED;
+  if !any_timed() then
+    rq_armed := false;
+  elsif oldest_retired & !RULE_REARM then
+    rq_armed := false;
+  elsif oldest_retired then
+    rq_armed := true;
+  endif;
 end;
 
--- Advance the requester's base over retired frames
+-- Advance the base over retired frames
 procedure advance_base();
-var f: frame_t;
 begin
   while rq_base != rq_next & frame_exists(rq_epoch, rq_base) &
-        fst[frame_of(rq_epoch, rq_base)] = F_RETIRED do
+        retired(frame_of(rq_epoch, rq_base)) do
     rq_base := (rq_base + 1) % PSN_MOD;
   endwhile;
 end;
 
+-- Retire a frame normally
+procedure retire_ok(f: frame_t);
+var oldest: boolean;
+begin
+  assert exec_count[f] = 1 "frame retired without exactly one execution";
+  assert rq_outstanding > 0 "outstanding count underflows";
+  oldest := frame_psn(f) = rq_base;
+  rq_outstanding := rq_outstanding - 1;
+  fst[f] := F_OK;
+  if oldest then rq_retry := 0; endif;
+  advance_base();
+  update_deadline(oldest);
+end;
+
 -- Take the acknowledgment fields of any frame
 procedure take_ack(m: msg_t);
-var f: frame_t; p: psn_t;
+var f: frame_t; p: psn_t; top: psn_t; in_range: boolean; sack_ok: boolean;
 begin
-  if dist(m.cum, rq_base) <= dist(rq_next, rq_base) then
+  if RULE_ACK_TO_SENT then top := rq_sent; else top := rq_next; endif;
+  in_range := dist(m.cum, rq_base) <= dist(top, rq_base) | !RULE_ACK_RANGE;
+  if in_range then
+    p := (m.cum + 1) % PSN_MOD;
+    sack_ok := m.sack & (dist(p, rq_base) < dist(top, rq_base) | !RULE_ACK_RANGE);
+
+    -- Retire PUT-only frames below the ACK PSN and at the SACK bit
     p := rq_base;
     while p != m.cum do
-      f := frame_of(rq_epoch, p);
-      if fst[f] = F_OPEN & frame_op(f) = OP_PUT then
-        retire(f);
+      if frame_exists(rq_epoch, p) then
+        f := frame_of(rq_epoch, p);
+        if fst[f] = F_OPEN & frame_op(f) = OP_PUT then retire_ok(f); endif;
       endif;
       p := (p + 1) % PSN_MOD;
     endwhile;
     p := (m.cum + 1) % PSN_MOD;
-    if m.sack & dist(p, rq_base) < dist(rq_next, rq_base) then
+    if sack_ok & frame_exists(rq_epoch, p) then
       f := frame_of(rq_epoch, p);
-      if fst[f] = F_OPEN & frame_op(f) = OP_PUT then
-        retire(f);
+      if fst[f] = F_OPEN & frame_op(f) = OP_PUT then retire_ok(f); endif;
+    endif;
+
+    -- Fast retransmission of the hole at the ACK PSN
+    if sack_ok & frame_exists(rq_epoch, m.cum) then
+      f := frame_of(rq_epoch, m.cum);
+      if fst[f] = F_OPEN then send_req(f); endif;
+    endif;
+  endif;
+end;
+
+-- The peer goes DOWN at the retry limit
+procedure peer_down();
+begin
+  rq_up := false;
+  for f: frame_t do
+    if frame_epoch(f) = rq_epoch then
+      if fst[f] = F_FORMED | fst[f] = F_OPEN |
+         (fst[f] = F_ANSWERED & !RULE_LAND_AT_DOWN) then
+        assert rq_outstanding > 0 "outstanding count underflows";
+        rq_outstanding := rq_outstanding - 1;
+        fst[f] := F_RETRY_EXCEEDED;
+      elsif fst[f] = F_QUEUED then
+        fst[f] := F_PEER_DOWN;
       endif;
     endif;
-    advance_base();
-  endif;
+  endfor;
+  rq_armed := false;
+  rq_retry := 0;
 end;
 
 startstate
@@ -224,17 +328,24 @@ begin
     to_resp_v[i] := false;
     to_req_v[i] := false;
   endfor;
+  rq_up := true;
   rq_epoch := 0;
   for f: frame_t do
-    fst[f] := F_UNSENT;
+    fst[f] := F_QUEUED;
     result[f] := 0;
     exec_count[f] := 0;
     exec_value[f] := 0;
+    land_pending[f] := false;
   endfor;
   rq_next := 0;
+  rq_sent := 0;
   rq_base := 0;
+  rq_retry := 0;
+  rq_armed := false;
+  rq_credit := WIN;
   rq_commit := 0;
   rq_outstanding := 0;
+  other_done := false;
   rs_epoch := 0;
   rs_cum := 0;
   for p: psn_t do
@@ -242,8 +353,6 @@ begin
     rs_done[p] := false;
   endfor;
   undefine rs_queue;
-  undefine rs_queue_op;
-  undefine rs_queue_seq;
   rs_count := 0;
   rs_ack_pending := false;
   mem := 0;
@@ -255,94 +364,142 @@ begin
   finished := false;
 end;
 
--- Requester: send the next frame of the session
 ruleset f: frame_t do
-  rule "send new frame"
-    fst[f] = F_UNSENT & frame_epoch(f) = rq_epoch &
-    frame_psn(f) = rq_next & dist(rq_next, rq_base) < WIN &
-    (!frame_fence(f) | rq_outstanding = 0)
+  -- Requester: form the next frame of the session within the credit window
+  rule "form frame"
+    rq_up & fst[f] = F_QUEUED & frame_epoch(f) = rq_epoch &
+    frame_psn(f) = rq_next & dist(rq_next, rq_base) < rq_credit &
+    (!frame_fence(f) | retired(1))
   ==>
-  var m: msg_t;
   begin
-    undefine m;
-    m.kind := M_REQ;
-    m.epoch := rq_epoch;
-    m.op := frame_op(f);
-    m.psn := rq_next;
-    m.seq := frame_seq(f);
-    m.cum := 0;
-    m.sack := false;
-    m.value := 0;
-    send_to_resp(m);
-    fst[f] := F_OPEN;
+    fst[f] := F_FORMED;
     rq_outstanding := rq_outstanding + 1;
     rq_next := (rq_next + 1) % PSN_MOD;
+    if !RULE_SENT_ONLY then
+      if !rq_armed then rq_armed := true; endif;
+    endif;
   end;
 
-  -- Timeout and fast retransmission, at any time, of a sent frame only
-  rule "retransmit"
-    fst[f] = F_OPEN & frame_epoch(f) = rq_epoch
+  -- Requester: send formed frames in PSN order once the fence is clear
+  rule "send new frame"
+    rq_up & fst[f] = F_FORMED & frame_epoch(f) = rq_epoch &
+    frame_psn(f) = rq_sent & fence_clear(f)
   ==>
-  var m: msg_t;
   begin
-    undefine m;
-    m.kind := M_REQ;
-    m.epoch := rq_epoch;
-    m.op := frame_op(f);
-    m.psn := frame_psn(f);
-    m.seq := frame_seq(f);
-    m.cum := 0;
-    m.sack := false;
-    m.value := 0;
-    send_to_resp(m);
+    if !any_timed() then rq_armed := true; endif;
+    send_req(f);
+    fst[f] := F_OPEN;
+    rq_sent := (rq_sent + 1) % PSN_MOD;
   end;
 endruleset;
+
+-- Requester: the deadline expires
+rule "timeout"
+  rq_up & rq_armed
+==>
+var f: frame_t;
+begin
+  if LIMIT_RETRIES & rq_retry = RETRY_LIMIT then
+    peer_down();
+  else
+    f := frame_of(rq_epoch, rq_base);
+    assert timed(f) "deadline armed for a frame it does not cover";
+    if fst[f] = F_OPEN | (!RULE_SENT_ONLY & fst[f] = F_FORMED) then
+      send_req(f);
+    endif;
+    if rq_retry < RETRY_LIMIT then rq_retry := rq_retry + 1; endif;
+  endif;
+end;
 
 -- Requester: receive
 ruleset i: slot_t do
   rule "requester receives"
     to_req_v[i]
   ==>
-  var m: msg_t; f: frame_t;
+  var m: msg_t; f: frame_t; acts: boolean;
   begin
     m := to_req[i];
     take_from_req(i);
-    if m.epoch = rq_epoch then
+    if rq_up & m.epoch = rq_epoch then
       take_ack(m);
       if m.kind = M_RESP then
         assert frame_exists(rq_epoch, m.psn) "RESP for a PSN never sent";
         f := frame_of(rq_epoch, m.psn);
         assert frame_op(f) = OP_FADD "RESP for a PUT-only frame";
-        assert fst[f] != F_UNSENT "RESP for an unsent frame";
-        if fst[f] = F_OPEN then
+        assert fst[f] != F_QUEUED & fst[f] != F_FORMED "RESP for an unsent frame";
+        if RULE_FIRST_RESP then
+          acts := fst[f] = F_OPEN;
+        else
+          acts := fst[f] = F_OPEN | fst[f] = F_OK;
+        endif;
+        if acts then
           result[f] := m.value;
-          retire(f);
-          advance_base();
+          fst[f] := F_ANSWERED;
+          land_pending[f] := true;
         endif;
       endif;
     endif;
   end;
 endruleset;
 
--- Requester: commit in ring order
+-- Requester: the RESP data of an answered frame has landed
+ruleset f: frame_t do
+  rule "land"
+    land_pending[f]
+  ==>
+  begin
+    land_pending[f] := false;
+    if fst[f] = F_ANSWERED then retire_ok(f); endif;
+  end;
+endruleset;
+
+-- Requester: complete in ring order
 rule "commit"
-  rq_commit < NF & fst[rq_commit] = F_RETIRED
+  rq_commit < NF & retired(rq_commit)
 ==>
 begin
-  if frame_op(rq_commit) = OP_FADD then
+  if frame_op(rq_commit) = OP_FADD & fst[rq_commit] = F_OK then
     assert result[rq_commit] = exec_value[rq_commit] "FADD result differs from its execution";
   endif;
   rq_commit := rq_commit + 1;
 end;
 
--- Both ends reopen the link with a new epoch once the old session is quiet
-rule "reopen session"
-  rq_epoch = 0 & fst[0] = F_RETIRED & fst[1] = F_RETIRED & rs_count = 0
+-- Requester: credit window halves on THROTTLE and grows at a tick
+rule "throttle"
+  rq_up & rq_credit > 1
 ==>
 begin
+  rq_credit := rq_credit / 2;
+end;
+
+rule "credit tick"
+  rq_up & rq_credit < WIN
+==>
+begin
+  rq_credit := rq_credit + 1;
+end;
+
+-- The frame ahead of the fence at the other destination retires
+rule "other destination retires"
+  !other_done
+==>
+begin
+  other_done := true;
+end;
+
+-- Both ends reopen the link with a new epoch once the old session is quiet
+rule "reopen session"
+  rq_epoch = 0 & retired(0) & retired(1) & retired(2) & rs_count = 0
+==>
+begin
+  rq_up := true;
   rq_epoch := 1;
   rq_next := 0;
+  rq_sent := 0;
   rq_base := 0;
+  rq_retry := 0;
+  rq_armed := false;
+  rq_credit := WIN;
   rs_epoch := 1;
   rs_cum := 0;
   for p: psn_t do
@@ -350,11 +507,6 @@ begin
     rs_done[p] := false;
   endfor;
   rs_ack_pending := false;
-  for c: 0..CACHE-1 do
-    cache[c].valid := false;
-    undefine cache[c].seq;
-    undefine cache[c].value;
-  endfor;
 end;
 
 -- Responder: receive a REQ
@@ -362,29 +514,34 @@ ruleset i: slot_t do
   rule "responder receives"
     to_resp_v[i]
   ==>
-  var m: msg_t; d: psn_t; back: psn_t; c: 0..CACHE-1;
+  var m: msg_t; f: frame_t; d: psn_t; back: psn_t; c: 0..CACHE-1; v: value_t;
   begin
     m := to_resp[i];
     take_from_resp(i);
-    if m.epoch = rs_epoch then
+    if m.epoch = rs_epoch | !RULE_EPOCH then
+      f := frame_of(m.epoch, m.psn);
       d := dist(m.psn, rs_cum);
       back := dist(rs_cum, m.psn);
       if d < WIN & !rs_recv[m.psn] then
         assert rs_count < WIN "accepted beyond the window";
         rs_recv[m.psn] := true;
-        rs_queue[rs_count] := m.psn;
-        rs_queue_op[rs_count] := m.op;
-        rs_queue_seq[rs_count] := m.seq;
+        rs_queue[rs_count] := f;
         rs_count := rs_count + 1;
       elsif d < WIN & !rs_done[m.psn] then
         -- still executing, dropped
-      elsif (d < WIN & rs_done[m.psn]) | (back >= 1 & back <= WIN) then
-        if m.op = OP_PUT then
+      elsif (d < WIN & rs_done[m.psn]) | (RULE_DUP_BELOW & back >= 1 & back <= WIN) then
+        if frame_op(f) = OP_PUT then
           rs_ack_pending := true;
         else
-          c := m.seq % CACHE;
-          assert cache[c].valid & cache[c].seq = m.seq "replay cache misses a duplicate atomic";
-          send_to_req(ack_msg(M_RESP, m.psn, cache[c].value));
+          c := frame_seq(f) % CACHE;
+          if !RULE_REPLAY_CACHE then
+            v := mem;
+          elsif cache[c].valid & cache[c].seq = frame_seq(f) then
+            v := cache[c].value;
+          else
+            v := 0;
+          endif;
+          send_to_req(ack_msg(M_RESP, m.psn, v));
         endif;
       endif;
     endif;
@@ -395,42 +552,35 @@ endruleset;
 rule "responder completes"
   rs_count > 0
 ==>
-var p: psn_t; f: frame_t; c: 0..CACHE-1; op: op_t; s: seq_t; old: value_t;
+var f: frame_t; c: 0..CACHE-1; old: value_t;
 begin
-  p := rs_queue[0];
-  op := rs_queue_op[0];
-  s := rs_queue_seq[0];
-  f := frame_of(rs_epoch, p);
+  f := rs_queue[0];
+  assert frame_epoch(f) = rs_epoch "a frame executes in another session";
   exec_count[f] := exec_count[f] + 1;
   assert exec_count[f] <= 1 "frame executed twice";
-  if op = OP_FADD then
+  old := 0;
+  if frame_op(f) = OP_FADD then
     old := mem;
     exec_value[f] := old;
     mem := (mem + 1) % 4;
-    c := s % CACHE;
+    c := frame_seq(f) % CACHE;
     cache[c].valid := true;
-    cache[c].seq := s;
+    cache[c].seq := frame_seq(f);
     cache[c].value := old;
   endif;
-  rs_done[p] := true;
+  rs_done[frame_psn(f)] := true;
   while rs_done[rs_cum] do
     rs_recv[rs_cum] := false;
     rs_done[rs_cum] := false;
     rs_cum := (rs_cum + 1) % PSN_MOD;
   endwhile;
-  if rs_count = 2 then
-    rs_queue[0] := rs_queue[1];
-    rs_queue_op[0] := rs_queue_op[1];
-    rs_queue_seq[0] := rs_queue_seq[1];
-  endif;
+  if rs_count = 2 then rs_queue[0] := rs_queue[1]; endif;
   undefine rs_queue[rs_count - 1];
-  undefine rs_queue_op[rs_count - 1];
-  undefine rs_queue_seq[rs_count - 1];
   rs_count := rs_count - 1;
-  if op = OP_PUT then
+  if frame_op(f) = OP_PUT then
     rs_ack_pending := true;
   else
-    send_to_req(ack_msg(M_RESP, p, old));
+    send_to_req(ack_msg(M_RESP, frame_psn(f), old));
   endif;
 end;
 
@@ -472,20 +622,31 @@ end;
 invariant "every frame executes at most once"
   forall f: frame_t do exec_count[f] <= 1 endforall;
 
-invariant "a retired frame has executed"
-  forall f: frame_t do fst[f] = F_RETIRED -> exec_count[f] = 1 endforall;
+invariant "a frame that retired normally executed exactly once"
+  forall f: frame_t do fst[f] = F_OK -> exec_count[f] = 1 endforall;
+
+invariant "a frame completed with PEER_DOWN never executes"
+  forall f: frame_t do fst[f] = F_PEER_DOWN -> exec_count[f] = 0 endforall;
 
 invariant "commit follows ring order"
-  forall f: frame_t do f < rq_commit -> fst[f] = F_RETIRED endforall;
+  forall f: frame_t do f < rq_commit -> retired(f) endforall;
 
-invariant "the fenced frame leaves only after the frame before it retired"
-  fst[1] != F_UNSENT -> fst[0] = F_RETIRED;
+invariant "no RESP data lands after its completion"
+  forall f: frame_t do f < rq_commit -> !land_pending[f] endforall;
 
-invariant "the base never passes the next PSN"
-  dist(rq_next, rq_base) <= WIN;
+invariant "the PSNs stay ordered: base, sent, next"
+  dist(rq_sent, rq_base) <= dist(rq_next, rq_base) & dist(rq_next, rq_base) <= WIN;
 
-invariant "the responder window stays within the sent range"
-  rs_epoch = rq_epoch -> dist(rq_next, rs_cum) <= WIN;
+invariant "the responder acknowledges only sent frames"
+  rs_epoch = rq_epoch & rq_up ->
+    (dist(rs_cum, rq_base) <= dist(rq_sent, rq_base) &
+     forall p: psn_t do rs_recv[p] -> dist(p, rq_base) < dist(rq_sent, rq_base) endforall);
+
+invariant "no ACK names a PSN at or above the sent PSN"
+  forall i: slot_t do
+    (to_req_v[i] & to_req[i].epoch = rq_epoch & rq_up) ->
+      (to_req[i].cum <= rq_sent & (to_req[i].sack -> to_req[i].cum + 1 < rq_sent))
+  endforall;
 
 liveness "the work can always complete"
   rq_commit = NF;
