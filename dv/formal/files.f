@@ -18,3 +18,4 @@ ${MR_ROOT}/dv/formal/mr_axi_port_fv.sv
 ${MR_ROOT}/dv/formal/mr_reliability_fv.sv
 ${MR_ROOT}/dv/formal/mr_tx_arb_fv.sv
 ${MR_ROOT}/dv/formal/mr_atomic_fv.sv
+${MR_ROOT}/dv/formal/mr_rel_sent_fv.sv
