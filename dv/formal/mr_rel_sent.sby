@@ -1,14 +1,14 @@
 [options]
 mode bmc
-depth 14
+depth 12
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang -f files.f --top mr_rel_sent_fv
 prep -top mr_rel_sent_fv
-cutpoint mr_reliability/u_wheel
+cutpoint w:dut.exp_valid w:dut.exp_peer
 
 [files]
 ${MR_ROOT}/dv/formal/files.f

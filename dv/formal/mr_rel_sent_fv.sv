@@ -337,8 +337,8 @@ module mr_rel_sent_fv (
   // Check that nothing at or above the sent PSN is answered, retired or sent again
   always @(posedge clk) begin
     if (!init && !rst) begin
-      // No descriptor decision acts on an unsent frame
-      if (dq_normal || dut.u_ring.rchk_answer)
+      // No descriptor decision answers, retires or sends again an unsent frame
+      if (dq_normal || dut.u_ring.rchk_answer || (dut.retx_res_valid && dut.retx_res_send))
         assert (dq_offset < {16'd0, sent[dq_peer]});
 
       // A RESP passes only for a sent frame
@@ -367,6 +367,7 @@ module mr_rel_sent_fv (
       cover (dut.u_ring.ack_retire);
       cover (dut.u_ring.land_retire);
       cover (rchk_ok);
+      cover (dut.retx_res_valid && dut.retx_res_send);
       cover (m_retx_valid);
       cover (dut.fast_valid && dut.fast_ready);
       cover (cnt_timeout);

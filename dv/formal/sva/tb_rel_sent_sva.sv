@@ -106,6 +106,7 @@ module tb_rel_sent_sva;
   int retransmits;
   int timeouts;
   int hw_downs;
+  int fast_rounds;
   int walk_left;
   logic [SLOT_W-1:0] walk_slot;
   logic [23:0] landable[$];
@@ -142,6 +143,7 @@ module tb_rel_sent_sva;
     if (!rst && cnt_bad_ack) bad_acks++;
     if (!rst && cnt_retransmit) retransmits++;
     if (!rst && cnt_timeout) timeouts++;
+    if (!rst && dut.fast_valid && dut.fast_ready) fast_rounds++;
     if (!rst && hw_down_valid) begin
       hw_downs++;
       down_wait = 3;
@@ -272,8 +274,8 @@ module tb_rel_sent_sva;
     repeat (cycles) @(posedge clk);
     $display("phase %s: %0d frames, %0d normal retirements, %0d bad ACKs, %0d timeouts,",
              name, frames, dut.u_rel_sent_sva.normal_retires, bad_acks, timeouts);
-    $display("phase %s: %0d retransmits, %0d peers down at the retry limit", name, retransmits,
-             hw_downs);
+    $display("phase %s: %0d retransmits, %0d fast rounds, %0d peers down at the retry limit",
+             name, retransmits, fast_rounds, hw_downs);
   endtask
 
   initial begin
@@ -300,6 +302,7 @@ module tb_rel_sent_sva;
     land_pct = 30;
     walk_left = 0;
     frames = 0;
+    fast_rounds = 0;
     down_wait = 0;
     foreach (next_sent[p]) next_sent[p] = OPEN_PSN;
     repeat (4) @(posedge clk);
@@ -324,7 +327,7 @@ module tb_rel_sent_sva;
              dut.u_rel_sent_sva.failures);
     if (dut.u_rel_sent_sva.failures == 0 && dut.u_rel_sent_sva.checks > 0 &&
         dut.u_rel_sent_sva.normal_retires > 0 && bad_acks > 0 && timeouts > 0 &&
-        retransmits > 0 && hw_downs > 0)
+        retransmits > 0 && fast_rounds > 0 && hw_downs > 0)
       $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;
