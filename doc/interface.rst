@@ -800,8 +800,9 @@ A frame takes its PSN when it is formed and is sent later, in PSN order, so
 the model keeps the next, sent and base PSNs. The deadline covers the sent
 frames, and an expiry, which may come at any time while it is set, sends the
 oldest unretired frame again when it is open, or takes the destination DOWN
-at the retry limit. An ACK whose SACK bit is set sends the open frame at its
-ACK PSN again. The model checks that:
+at the retry limit. As in the reliability engine, only an expiry that sends
+a frame raises the retry count. An ACK whose SACK bit is set sends the open
+frame at its ACK PSN again. The model checks that:
 
 * every frame executes at most once, and a frame that retires normally has
   executed exactly once,

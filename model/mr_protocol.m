@@ -406,8 +406,8 @@ begin
     assert timed(f) "deadline armed for a frame it does not cover";
     if fst[f] = F_OPEN | (!RULE_SENT_ONLY & fst[f] = F_FORMED) then
       send_req(f);
+      if rq_retry < RETRY_LIMIT then rq_retry := rq_retry + 1; endif;
     endif;
-    if rq_retry < RETRY_LIMIT then rq_retry := rq_retry + 1; endif;
   endif;
 end;
 
