@@ -181,10 +181,10 @@ module mr_rel_sent_fv (
   assign open_now[1] = peer_open_valid && peer_open_index[0];
 
   // Frames formed, frames sent and a DOWN seen, per peer since it opened
-  reg [COUNT_W-1:0] formed[0:1];
-  reg [COUNT_W-1:0] sent  [0:1];
-  reg               downed[0:1];
-  integer p;
+  reg     [COUNT_W-1:0] formed[0:1];
+  reg     [COUNT_W-1:0] sent  [0:1];
+  reg                   downed[0:1];
+  integer               p;
 
   always @(posedge clk) begin
     for (p = 0; p < 2; p = p + 1) begin
@@ -236,11 +236,11 @@ module mr_rel_sent_fv (
   end
 
   // Slots held by frames whose walk has not ended
-  wire              walk_end = dut.u_retire.walk_end;
-  wire [SLOT_W-1:0] walk_head = dut.u_retire.walk_head;
-  wire              walk_down = dut.u_retire.walk_down;
-  reg  [ SLOTS-1:0] busy;
-  integer s;
+  wire                 walk_end = dut.u_retire.walk_end;
+  wire    [SLOT_W-1:0] walk_head = dut.u_retire.walk_head;
+  wire                 walk_down = dut.u_retire.walk_down;
+  reg     [ SLOTS-1:0] busy;
+  integer              s;
 
   always @(posedge clk) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
@@ -268,15 +268,15 @@ module mr_rel_sent_fv (
   end
 
   // Follow one chosen frame from formation to the end of its walk
-  reg              marked;
-  reg              mark_peer;
-  reg [      23:0] mark_psn;
-  reg [SLOT_W-1:0] mark_head;
-  reg              mark_gone;
-  reg              mark_closed;
-  reg              mark_sent;
+  reg               marked;
+  reg               mark_peer;
+  reg  [      23:0] mark_psn;
+  reg  [SLOT_W-1:0] mark_head;
+  reg               mark_gone;
+  reg               mark_closed;
+  reg               mark_sent;
 
-  wire mark_live = marked && !mark_gone;
+  wire              mark_live = marked && !mark_gone;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -310,10 +310,10 @@ module mr_rel_sent_fv (
 
   // Delay RESP checks to their results
   localparam integer RCHK_LAT = 4;
-  reg               rchk_pipe_peer[0:RCHK_LAT-1];
-  reg [       23:0] rchk_pipe_psn [0:RCHK_LAT-1];
-  reg [COUNT_W-1:0] rchk_pipe_sent;
-  integer k;
+  reg                   rchk_pipe_peer [0:RCHK_LAT-1];
+  reg     [       23:0] rchk_pipe_psn  [0:RCHK_LAT-1];
+  reg     [COUNT_W-1:0] rchk_pipe_sent;
+  integer               k;
 
   always @(posedge clk) begin
     rchk_pipe_peer[0] <= s_rchk_peer[0];
@@ -329,10 +329,8 @@ module mr_rel_sent_fv (
   wire        dq_peer = dut.u_ring.dq_peer[0];
   wire [23:0] dq_offset = offset(dut.u_ring.dq_psn);
   wire        dq_normal = dut.u_ring.ack_retire || dut.u_ring.land_retire;
-  wire        base_peer0_ok = downed[0] ||
-      (offset(dut.u_ring.base_psn[0]) <= {16'd0, sent[0]});
-  wire        base_peer1_ok = downed[1] ||
-      (offset(dut.u_ring.base_psn[1]) <= {16'd0, sent[1]});
+  wire        base_peer0_ok = downed[0] || (offset(dut.u_ring.base_psn[0]) <= {16'd0, sent[0]});
+  wire        base_peer1_ok = downed[1] || (offset(dut.u_ring.base_psn[1]) <= {16'd0, sent[1]});
 
   // Check that nothing at or above the sent PSN is answered, retired or sent again
   always @(posedge clk) begin
@@ -351,8 +349,7 @@ module mr_rel_sent_fv (
       assert (base_peer0_ok && base_peer1_ok);
 
       // The chosen frame retires, completes and is reported normally only after it was sent
-      if (mark_live && dut.ret_push_valid && (dut.ret_push_head == mark_head) &&
-          !dut.ret_push_down)
+      if (mark_live && dut.ret_push_valid && (dut.ret_push_head == mark_head) && !dut.ret_push_down)
         assert (mark_sent);
       if (mark_live && done_take && walk_first && (walk_head == mark_head) &&
           (m_done_status == MR_ST_OK))

@@ -22,7 +22,7 @@ module mr_rel_sent_sva #(
     input logic              rchk_answer,
     input logic [PEER_W-1:0] dq_peer,
     input logic [      23:0] dq_psn,
-    input logic [      23:0] base_psn        [NUM_PEERS],
+    input logic [      23:0] base_psn       [NUM_PEERS],
     input logic              ret_push_valid,
     input logic              ret_push_down,
     input logic              walk_take,
@@ -67,7 +67,8 @@ module mr_rel_sent_sva #(
       walk_unsent <= 1'b0;
       walk_normal <= 1'b0;
     end else begin
-      if (s_sent_valid && !s_sent_retx) sent_count[s_sent_peer[PEER_W-1:0]] <= sent_count[s_sent_peer[PEER_W-1:0]] + 1;
+      if (s_sent_valid && !s_sent_retx)
+        sent_count[s_sent_peer[PEER_W-1:0]] <= sent_count[s_sent_peer[PEER_W-1:0]] + 1;
       if (peer_down_valid) downed[peer_down_index[PEER_W-1:0]] <= 1'b1;
       if (peer_open_valid) begin
         sent_count[peer_open_index[PEER_W-1:0]] <= 0;
@@ -84,17 +85,18 @@ module mr_rel_sent_sva #(
 
   // Answers and normal retirements only below the sent PSN
   a_decide_sent :
-  assert property ((normal || rchk_answer) |-> !dq_unsent)
-    checks++;
+  assert property ((normal || rchk_answer) |-> !dq_unsent) checks++;
   else begin
     failures++;
-    $error("rel_sent: peer %0d PSN %h answered or retired with %0d frames sent",
-           $sampled(dq_peer), $sampled(dq_psn), $sampled(sent_count[dq_peer]));
+    $error("rel_sent: peer %0d PSN %h answered or retired with %0d frames sent", $sampled(dq_peer),
+           $sampled(dq_psn), $sampled(sent_count[dq_peer]));
   end
 
   // Retransmit requests only below the sent PSN
   a_retx_sent :
-  assert property (m_retx_valid |-> offset(m_retx_psn) < sent_count[m_retx_peer[PEER_W-1:0]])
+  assert property (m_retx_valid |-> offset(
+      m_retx_psn
+  ) < sent_count[m_retx_peer[PEER_W-1:0]])
     checks++;
   else begin
     failures++;
@@ -112,8 +114,7 @@ module mr_rel_sent_sva #(
   end
 
   a_report_sent :
-  assert property (walk_end |-> !walk_unsent)
-    checks++;
+  assert property (walk_end |-> !walk_unsent) checks++;
   else begin
     failures++;
     $error("rel_sent: retired report for a frame that was not sent");
@@ -122,8 +123,7 @@ module mr_rel_sent_sva #(
   // No ACK moves the base past the sent PSN
   for (genvar p = 0; p < NUM_PEERS; p++) begin : g_peer
     a_base_sent :
-    assert property (!downed[p] |-> offset(base_psn[p]) <= sent_count[p])
-      checks++;
+    assert property (!downed[p] |-> offset(base_psn[p]) <= sent_count[p]) checks++;
     else begin
       failures++;
       $error("rel_sent: peer %0d base %h passes %0d frames sent", p, $sampled(base_psn[p]),

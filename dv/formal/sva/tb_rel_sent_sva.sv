@@ -125,8 +125,8 @@ module tb_rel_sent_sva;
   logic [SLOT_W-1:0] walk_slot_taken;
 
   always @(posedge clk) begin
-    frm_took  <= s_frm_valid && s_frm_ready;
-    ack_took  <= s_ack_valid && s_ack_ready;
+    frm_took <= s_frm_valid && s_frm_ready;
+    ack_took <= s_ack_valid && s_ack_ready;
     rchk_took <= s_rchk_valid && s_rchk_ready;
     walk_took <= m_walk_valid && m_walk_ready;
     beat_took <= s_walk_valid && s_walk_ready;
@@ -191,15 +191,16 @@ module tb_rel_sent_sva;
     p = $urandom_range(NUM_PEERS - 1);
     if (retx_psn.size() > 0 && $urandom_range(99) < 50) begin
       s_sent_valid = 1'b1;
-      s_sent_retx = 1'b1;
-      s_sent_peer = retx_peer.pop_front();
-      s_sent_psn = retx_psn.pop_front();
-    end else if ($urandom_range(99) < sent_pct && !down[p] &&
-                 next_sent[p] != dut.u_ring.next_psn[p]) begin
+      s_sent_retx  = 1'b1;
+      s_sent_peer  = retx_peer.pop_front();
+      s_sent_psn   = retx_psn.pop_front();
+    end else if ($urandom_range(
+            99
+        ) < sent_pct && !down[p] && next_sent[p] != dut.u_ring.next_psn[p]) begin
       s_sent_valid = 1'b1;
-      s_sent_retx = 1'b0;
-      s_sent_peer = 8'(p);
-      s_sent_psn = next_sent[p];
+      s_sent_retx  = 1'b0;
+      s_sent_peer  = 8'(p);
+      s_sent_psn   = next_sent[p];
       next_sent[p] = next_sent[p] + 24'd1;
     end
   endtask
@@ -272,10 +273,10 @@ module tb_rel_sent_sva;
     $display("phase %s: frames %0d%%, acks %0d%%, sends %0d%%", name, frm_rate, ack_rate,
              sent_rate);
     repeat (cycles) @(posedge clk);
-    $display("phase %s: %0d frames, %0d normal retirements, %0d bad ACKs, %0d timeouts,",
-             name, frames, dut.u_rel_sent_sva.normal_retires, bad_acks, timeouts);
-    $display("phase %s: %0d retransmits, %0d fast rounds, %0d peers down at the retry limit",
-             name, retransmits, fast_rounds, hw_downs);
+    $display("phase %s: %0d frames, %0d normal retirements, %0d bad ACKs, %0d timeouts,", name,
+             frames, dut.u_rel_sent_sva.normal_retires, bad_acks, timeouts);
+    $display("phase %s: %0d retransmits, %0d fast rounds, %0d peers down at the retry limit", name,
+             retransmits, fast_rounds, hw_downs);
   endtask
 
   initial begin
@@ -323,8 +324,7 @@ module tb_rel_sent_sva;
     run("lost acks", 30, 1, 60, 0, CYCLES / 4);
     run("peer down", 50, 30, 40, 20, CYCLES / 4);
 
-    $display("checks: %0d, failures: %0d", dut.u_rel_sent_sva.checks,
-             dut.u_rel_sent_sva.failures);
+    $display("checks: %0d, failures: %0d", dut.u_rel_sent_sva.checks, dut.u_rel_sent_sva.failures);
     if (dut.u_rel_sent_sva.failures == 0 && dut.u_rel_sent_sva.checks > 0 &&
         dut.u_rel_sent_sva.normal_retires > 0 && bad_acks > 0 && timeouts > 0 &&
         retransmits > 0 && fast_rounds > 0 && hw_downs > 0)
