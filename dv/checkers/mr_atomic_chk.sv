@@ -130,6 +130,17 @@ module mr_atomic_chk #(
     end
   end
 
+  // Lock hash as documented: bit i is the XOR of RADDR bits 3 + i + HASH_W * k
+  function automatic logic [HASH_W-1:0] word_hash(logic [63:0] addr);
+    logic [HASH_W-1:0] folded = '0;
+    for (int bit_index = 3; bit_index < 64; bit_index++)
+    folded[(bit_index-3)%HASH_W] ^= addr[bit_index];
+    return folded;
+  endfunction
+
+  a_lock_hash :
+  assert property (@(posedge clk) disable iff (rst) issue |-> head_hash == word_hash(head_raddr));
+
   // Lock table: no hash is granted while a context holds it
   a_lock_exclusive :
   assert property (@(posedge clk) disable iff (rst) issue |-> issue_hash_free);
