@@ -22,3 +22,4 @@ ${MR_ROOT}/dv/formal/mr_reliability_fv.sv
 ${MR_ROOT}/dv/formal/mr_tx_arb_fv.sv
 ${MR_ROOT}/dv/formal/mr_atomic_fv.sv
 ${MR_ROOT}/dv/formal/mr_timer_wheel_fv.sv
+${MR_ROOT}/dv/formal/mr_rel_sent_fv.sv
