@@ -5,9 +5,9 @@ PNR_CONFIG := $(MR_ROOT)/syn/pnr/config.mk
 PNR_SDC := $(MR_ROOT)/syn/pnr/mr_unit.sdc
 PNR_CORES ?= 3
 
-# The packer is laid out as its six sub-units, because it holds about
+# The packer is laid out as its seven sub-units, because it holds about
 # 89,000 cells, and the RX window at 8 peers (110,000 cells at 32).
-PNR_PACKER_UNITS := mr_tx_queues mr_tx_sched mr_tx_form mr_tx_build \
+PNR_PACKER_UNITS := mr_tx_queues mr_tx_sched mr_tx_form mr_tx_retx mr_tx_build \
   mr_payload_fetch mr_tx_out
 PNR_UNITS ?= mr_wqe_decode mr_issue_window mr_axi_port mr_tx_arb mr_wqe_store \
   mr_sq_fetch mr_reliability mr_rx_parser mr_commit mr_regs \
@@ -16,6 +16,9 @@ PNR_UNITS ?= mr_wqe_decode mr_issue_window mr_axi_port mr_tx_arb mr_wqe_store \
 
 # Parameters that differ from a unit's defaults in the small build
 PNR_PARAMS_mr_tx_form := REC_W=59
+PNR_PARAMS_mr_tx_retx := FID_W=6 REC_W=60
+PNR_PARAMS_mr_tx_build := FRAME_W=6 REC_W=60 REQ_W=98
+PNR_PARAMS_mr_payload_fetch := FRAME_W=6 REQ_W=98
 PNR_PARAMS_mr_rx_window := NUM_PEERS=8
 
 pnr_flow = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
