@@ -66,6 +66,7 @@ package mr_tb_pkg;
   localparam int ST_DEST_NOT_UP = 'h07;
   localparam int ST_OVER_MTU = 'h08;
   localparam int ST_PEER_DOWN = 'h10;
+  localparam int ST_RETRY_EXCEEDED = 'h11;
 
   // Peer states
   localparam int PEER_DISABLED = 0;
@@ -687,6 +688,10 @@ package mr_tb_pkg;
     fault_switch faults = new();
     bit reanswers[MAX_NODES][NUM_PEERS];
 
+    // Pairs whose REQ frames may leave again with their PSN, and the copies seen
+    bit resend_allowed[MAX_NODES][NUM_PEERS];
+    int resent[MAX_NODES][NUM_PEERS];
+
     // Configuration shadows
     bit [47:0] own_mac[MAX_NODES];
     bit [31:0] own_ip[MAX_NODES];
@@ -1040,6 +1045,16 @@ package mr_tb_pkg;
       int offset = 64;
       int epoch = -1;
       string tag = $sformatf("node %0d REQ psn %0d to node %0d", node, psn, dst);
+      if (resend_allowed[node][dst] && psn != next_psn[node][dst]) begin
+        sent_frame original = null;
+        foreach (outstanding[node][dst][i])
+        if (outstanding[node][dst][i].psn == psn) original = outstanding[node][dst][i];
+        if (original != null) begin
+          resent_frame(tag, f, original);
+          resent[node][dst]++;
+          return;
+        end
+      end
       check(psn == next_psn[node][dst], $sformatf(
             "%s: PSN in sequence (expected %0d)", tag, next_psn[node][dst]));
       next_psn[node][dst] = (psn + 1) & 24'hFF_FFFF;
@@ -1132,6 +1147,20 @@ package mr_tb_pkg;
       outstanding[node][dst].push_back(s);
       check(outstanding[node][dst].size() <= 256, {
             tag, ": at most 256 frames from the oldest unretired"});
+    endfunction
+
+    // A frame sent again carries the records of its first copy
+    function void resent_frame(string tag, frame f, sent_frame original);
+      int offset = 64;
+      bit same = (f.b[62] == original.records.size());
+      for (int r = 0; r < f.b[62] && same; r++) begin
+        int op = f.b[offset] >> 4;
+        int rlen = (f.field(offset, 2) & 12'hFFF) + 1;
+        wqe w = original.records[r];
+        if (op != w.opcode || rlen != w.length || f.field64(offset + 8) != w.raddr) same = 0;
+        offset += 16 + (op == OP_PUT ? round16(rlen) : (op == OP_FADD || op == OP_CAS ? 16 : 0));
+      end
+      check(same, {tag, ": sent again with the records of its first copy"});
     endfunction
 
     // A RESP answers the REQ with its PSN, record for record

@@ -626,3 +626,313 @@ task automatic test_late_dup_wrap();
   counter_expect[1][CNT_RX_DUP_REQ] = $test$plusargs("NO_COPY") ? 0 : 1;
   check_counters("late_dup_wrap");
 endtask
+
+//----------------------------------------------------------------------------
+// Third-review cases
+//----------------------------------------------------------------------------
+
+// DR21: an atomic that fails validation at the ring head never opens the 32-atomic gate
+task automatic test_review_invalid_atomic();
+  int peer_a = 1;
+  int peer_b = 2;
+  wqe list[$];
+  wqe blocker[$];
+  wqe first_at_a, last_at_a;
+  atomic_word word;
+  int sent_before, sent, waited;
+  longint unsigned released, start;
+  check(NODES >= 3, "review_invalid_atomic runs with at least three engines");
+  if (NODES < 3) return;
+  atomic_bring_up();
+  review_start();
+
+  // An earlier frame from B to A whose write keeps its B response
+  mem_hold_b[peer_a] = 1;
+  blocker.push_back(make_put(peer_b, peer_a, 256, 0, 0));
+  post_all(peer_b, blocker);
+  start = net.cycle;
+  waited = 0;
+  while (waited == 0 && net.cycle - start < 20000) begin
+    hosts[0].cycles(16);
+    foreach (review_rx[peer_a][i]) if (is_request(review_rx[peer_a][i], peer_a)) waited = 1;
+  end
+  check(waited == 1, "review_invalid_atomic: the blocking frame reached peer A");
+
+  // Slot 0 unaligned, slots 1 and 33 to A, slots 2 to 32 to B, each on a word of its own
+  list.push_back(make_fadd(0, peer_a, atomic_addr(0) + 4, 1));
+  word = add_word(peer_a, ATOMIC_BASE + 64'h1000, {$urandom, $urandom});
+  first_at_a = expect_result(make_fadd(0, peer_a, word.addr, 7), word.start_value);
+  list.push_back(first_at_a);
+  for (int i = 2; i <= 32; i++) begin
+    word = add_word(peer_b, atomic_addr(i), {$urandom, $urandom});
+    list.push_back(expect_result(make_fadd(0, peer_b, word.addr, 64'(i)), word.start_value));
+  end
+  word = add_word(peer_a, ATOMIC_BASE + 64'h2000, {$urandom, $urandom});
+  last_at_a = expect_result(make_fadd(0, peer_a, word.addr, 9), word.start_value);
+  list.push_back(last_at_a);
+  sent_before = net.atomic_sent[0];
+  $display("[%0t] review_invalid_atomic: a BAD_ALIGN FADD, then 33 FADDs with A's B responses held",
+           $time);
+  post_all(0, list);
+
+  // 32 atomics leave and the 33rd waits, although slot 0 has its CQE
+  start = net.cycle;
+  while (net.atomic_sent[0] - sent_before < 32 && net.cycle - start < 30000) hosts[0].cycles(64);
+  hosts[0].cycles(20000);
+  sent = net.atomic_sent[0] - sent_before;
+  check(sent == ATOMIC_LIMIT, $sformatf(
+        "review_invalid_atomic: %0d FADDs left, limit %0d", sent, ATOMIC_LIMIT));
+  check(list[0].done && list[0].status_seen == ST_BAD_ALIGN && hosts[0].cq_count == 1, $sformatf(
+        "review_invalid_atomic: only slot 0 has its CQE, BAD_ALIGN (%0d CQEs)", hosts[0].cq_count));
+  foreach (review_tx[0][i])
+  check(!(is_request(review_tx[0][i], peer_a) && frame_touches(
+      review_tx[0][i], last_at_a.raddr, last_at_a.raddr + 8
+  )), $sformatf(
+        "review_invalid_atomic: slot %0d left at cycle %0d with 32 atomics uncommitted",
+        last_at_a.slot,
+        review_tx[0][i].t_first
+        ));
+
+  // Release A's B responses: every result is the word's start value
+  released = net.cycle;
+  mem_hold_b[peer_a] = 0;
+  finish_atomic_episode("review_invalid_atomic");
+  foreach (review_tx[0][i])
+  if (is_request(review_tx[0][i], peer_a) && frame_touches(
+          review_tx[0][i], last_at_a.raddr, last_at_a.raddr + 8
+      ))
+    check(review_tx[0][i].t_first > released, $sformatf(
+          "review_invalid_atomic: slot %0d left at cycle %0d, after the release at %0d",
+          last_at_a.slot,
+          review_tx[0][i].t_first,
+          released
+          ));
+  check(first_at_a.result_wire_seen && last_at_a.result_wire_seen,
+        "review_invalid_atomic: both FADDs at A were answered");
+  check_counters("review_invalid_atomic");
+endtask
+
+// DR22: ACK requests that arrive as the MAC takes the last beat of a full-size REQ frame
+int dr22_beats;
+int dr22_total;
+int dr22_type;
+bit dr22_last_stalled;
+bit dr22_on;
+bit dr22_pending;
+bit dr22_exact;
+longint unsigned dr22_hit_cycle;
+int dr22_stalls;
+int dr22_hits;
+int dr22_exact_hits;
+int dr22_late;
+int dr22_worst;
+
+always @(negedge clk) begin
+  if (g_node[0].rst || !dr22_on) begin
+    dr22_beats = 0;
+    dr22_last_stalled = 0;
+    dr22_pending = 0;
+  end else begin
+    bit last_taken;
+
+    // A request in the cycle the last beat of an 81-beat REQ frame is taken
+    last_taken = g_node[0].tx_tvalid && g_node[0].tx_tready && g_node[0].tx_tlast;
+    if (dr22_pending && g_node[0].tx_tvalid && g_node[0].tx_tready && dr22_beats == 0) begin
+      int count;
+      int frame_type;
+      count = int'(net.cycle - dr22_hit_cycle) - dr22_stalls;
+      frame_type = int'(g_node[0].tx_tdata[42*8+:4]);
+      if (count > dr22_worst) dr22_worst = count;
+      if (frame_type != FT_ACK || count > 1 + ACK_LATENCY) begin
+        dr22_late++;
+        check(0, $sformatf(
+              "review_ack_boundary: ACK request at cycle %0d%s met frame type %0d after %0d cycles, bound %0d",
+              dr22_hit_cycle,
+              dr22_exact ? " (last beat held one cycle)" : "",
+              frame_type,
+              count,
+              1 + ACK_LATENCY
+              ));
+      end
+      dr22_pending = 0;
+    end
+    if (dr22_pending && g_node[0].tx_tvalid && !g_node[0].tx_tready) dr22_stalls++;
+    if (!dr22_pending && mon_ack_valid[0] && last_taken && dr22_type == FT_REQ &&
+        dr22_total == 81 && dr22_beats == 80) begin
+      dr22_pending = 1;
+      dr22_exact = dr22_last_stalled;
+      dr22_hit_cycle = net.cycle;
+      dr22_stalls = 0;
+      dr22_hits++;
+      if (dr22_last_stalled) dr22_exact_hits++;
+    end
+
+    // Beats of the frame in progress
+    dr22_last_stalled = g_node[0].tx_tvalid && !g_node[0].tx_tready && g_node[0].tx_tlast &&
+        dr22_total == 81 && dr22_beats == 80;
+    if (g_node[0].tx_tvalid && g_node[0].tx_tready) begin
+      if (dr22_beats == 0) begin
+        dr22_type = int'(g_node[0].tx_tdata[42*8+:4]);
+        dr22_total = (int'({g_node[0].tx_tdata[16*8+:8], g_node[0].tx_tdata[17*8+:8]}) + 14 + 63) / 64;
+      end
+      dr22_beats = last_taken ? 0 : dr22_beats + 1;
+    end
+  end
+end
+
+task automatic test_review_ack_boundary();
+  int rounds, wanted;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 16;
+  if (!$value$plusargs("BOUNDARY_HITS=%d", wanted)) wanted = 4;
+  fault_bring_up();
+  ack_measure_on = 1;
+
+  // Node 0 packs 64 PUTs of 64 bytes into 81-beat frames, node 1 sends one PUT a frame
+  hosts[0].write_reg(REG_HOLD, 4000);
+  hosts[1].set_mtu(64);
+  hosts[1].write_reg(REG_HOLD, 0);
+  dr22_on = 1;
+  for (int r = 0; r < rounds && dr22_exact_hits < wanted; r++) begin
+    string label = $sformatf("review_ack_boundary round %0d", r);
+    start_round();
+    for (int i = 0; i < 1024; i++) begin
+      wqe w = make_put(0, 1, 64, 64 * i, 64 * (i % 2048));
+      hosts[0].post(w);
+      track(w);
+    end
+    hosts[0].doorbell();
+    for (int i = 0; i < 240; i++) begin
+      wqe w = make_put(1, 0, 64, 64 * i, 64 * i);
+      hosts[1].post(w);
+      track(w);
+      hosts[1].doorbell();
+      hosts[1].cycles($urandom_range(12));
+    end
+    finish_episode(label, 400000);
+    check_round(label);
+    $display("[%0t] %s: %0d requests at the last beat of a full-size REQ frame, %0d after a held last beat",
+             $time, label, dr22_hits, dr22_exact_hits);
+  end
+  dr22_on = 0;
+  ack_measure_on = 0;
+  $display("[%0t] review_ack_boundary: %0d requests at the boundary, %0d after a held last beat, worst wait %0d cycles, %0d late",
+           $time, dr22_hits, dr22_exact_hits, dr22_worst, dr22_late);
+  check(dr22_exact_hits >= wanted, $sformatf(
+        "review_ack_boundary: %0d requests arrived as a held last beat was taken (wanted %0d)",
+        dr22_exact_hits, wanted));
+  check(ack_over_bound[0] == 0 && ack_open[0].size() == 0, $sformatf(
+        "review_ack_boundary: node 0 ACK waits within the bound (%0d over, %0d never carried)",
+        ack_over_bound[0], ack_open[0].size()));
+  check_fault_counters("review_ack_boundary", 1);
+endtask
+
+// DR24: two pushes into an empty RAM-form FIFO, the consumer always ready
+`ifndef MR_GATE_LEVEL
+localparam int DR24_WIDTH = 40;
+logic dr24_rst = 1'b1;
+logic dr24_s_valid = 1'b0;
+logic [DR24_WIDTH-1:0] dr24_s_data = '0;
+logic dr24_m_ready = 1'b1;
+wire dr24_s_ready;
+wire dr24_m_valid;
+wire [DR24_WIDTH-1:0] dr24_m_data;
+wire [4:0] dr24_count;
+bit dr24_on;
+logic [DR24_WIDTH-1:0] dr24_model[$];
+int dr24_gaps;
+int dr24_pops;
+
+mr_fifo #(
+    .WIDTH(DR24_WIDTH),
+    .DEPTH(16),
+    .ADDR_W(4),
+    .FLOP_MAX_BITS(64)
+) u_dr24_fifo (
+    .clk(clk),
+    .rst(dr24_rst),
+    .s_valid(dr24_s_valid),
+    .s_ready(dr24_s_ready),
+    .s_data(dr24_s_data),
+    .m_valid(dr24_m_valid),
+    .m_ready(dr24_m_ready),
+    .m_data(dr24_m_data),
+    .count(dr24_count)
+);
+
+// Compare each cycle with a queue: valid whenever a word is held, words in order
+always @(posedge clk) begin
+  if (dr24_on && !dr24_rst) begin
+    if ((dr24_model.size() != 0) != dr24_m_valid) begin
+      dr24_gaps++;
+      check(0, $sformatf("review_fifo_bypass: cycle %0d holds %0d words with m_valid %b",
+                         net.cycle, dr24_model.size(), dr24_m_valid));
+    end
+    check(dr24_count == dr24_model.size(), $sformatf(
+          "review_fifo_bypass: count %0d, %0d words pushed and not popped", dr24_count,
+          dr24_model.size()));
+    if (dr24_m_valid && dr24_m_ready) begin
+      check(dr24_model.size() > 0 && dr24_m_data == dr24_model[0], $sformatf(
+            "review_fifo_bypass: popped %h in order", dr24_m_data));
+      if (dr24_model.size() > 0) void'(dr24_model.pop_front());
+      dr24_pops++;
+    end
+    if (dr24_s_valid && dr24_s_ready) dr24_model.push_back(dr24_s_data);
+  end
+end
+
+task automatic test_review_fifo_bypass();
+  @(negedge clk);
+  dr24_rst = 1'b1;
+  repeat (4) @(negedge clk);
+  dr24_rst = 1'b0;
+  dr24_on  = 1;
+
+  // Bursts of one to six pushes into an empty FIFO, with gaps between the pushes
+  for (int burst = 1; burst <= 6; burst++)
+  for (int gap = 0; gap <= 3; gap++)
+  for (int ready_pattern = 0; ready_pattern < 3; ready_pattern++) begin
+    for (int i = 0; i < burst; i++) begin
+      dr24_s_valid = 1'b1;
+      dr24_s_data  = {8'(burst), 8'(gap), 8'(ready_pattern), 16'($urandom)};
+      dr24_m_ready = (ready_pattern == 0) || (ready_pattern == 1 && i % 2 == 0) ||
+          (ready_pattern == 2 && $urandom_range(1));
+      @(negedge clk);
+      dr24_s_valid = 1'b0;
+      for (int g = 0; g < gap; g++) @(negedge clk);
+    end
+    dr24_m_ready = 1'b1;
+    while (dr24_model.size() != 0) @(negedge clk);
+    repeat (2) @(negedge clk);
+  end
+
+  // Random pushes and pops, so that the RAM holds words while more arrive
+  for (int i = 0; i < 4000; i++) begin
+    dr24_s_valid = $urandom_range(2) != 0;
+    dr24_s_data  = {$urandom, 8'(i)};
+    dr24_m_ready = $urandom_range(3) != 0;
+    @(negedge clk);
+  end
+  dr24_s_valid = 1'b0;
+  dr24_m_ready = 1'b1;
+  repeat (40) @(negedge clk);
+  dr24_on = 0;
+  $display("[%0t] review_fifo_bypass: %0d words popped, %0d cycles with a word held and m_valid low",
+           $time, dr24_pops, dr24_gaps);
+  check(dr24_model.size() == 0, "review_fifo_bypass: every word came out");
+  check(dr24_pops > 2000, $sformatf("review_fifo_bypass: %0d words passed", dr24_pops));
+endtask
+`else
+task automatic test_review_fifo_bypass();
+  check(0, "review_fifo_bypass runs on the RTL only");
+endtask
+`endif
+
+task automatic run_review_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "review_invalid_atomic": test_review_invalid_atomic();
+    "review_ack_boundary": test_review_ack_boundary();
+    "review_fifo_bypass": test_review_fifo_bypass();
+    default: found = 0;
+  endcase
+endtask

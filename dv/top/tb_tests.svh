@@ -1024,11 +1024,13 @@ endtask
 
 `include "tb_rate_tests.svh"
 
-`include "tb_review_tests.svh"
-
 `include "tb_fault_tests.svh"
 
 `include "tb_atomic_tests.svh"
+
+`include "tb_review_tests.svh"
+
+`include "tb_credit_tests.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1074,6 +1076,11 @@ task automatic run_test(string name);
     "atomic_window": test_atomic_window();
     "atomic_dup": test_atomic_dup();
     "atomic_mix": test_atomic_mix();
-    default: $fatal(1, "unknown test %s", name);
+    default: begin
+      bit found;
+      run_review_test(name, found);
+      if (!found) run_credit_test(name, found);
+      if (!found) $fatal(1, "unknown test %s", name);
+    end
   endcase
 endtask

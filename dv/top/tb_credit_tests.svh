@@ -1,0 +1,698 @@
+// Credit window, dispatch bound and same-word ordering tests
+
+// A new REQ frame and the frames open before it, as the requester's ports show them
+class credit_sample;
+  longint unsigned t;
+  int psn;
+  int in_flight;
+  bit throttle;
+endclass
+
+bit credit_posting;
+bit credit_poster_busy;
+int credit_posted;
+
+//----------------------------------------------------------------------------
+// Helpers
+//----------------------------------------------------------------------------
+
+// Bring the engines up with the credit and retransmission registers written before the peers
+task automatic credit_bring_up(int credit_max, int period, int mtu = 4096, int hold = 64,
+                               int rto = 65536, int retry_limit = 7);
+  for (int n = 0; n < NODES; n++) begin
+    hosts[n].configure(mtu, hold);
+    hosts[n].write_reg(REG_CREDIT_MAX, credit_max);
+    hosts[n].write_reg(REG_CREDIT_PERIOD, period);
+    hosts[n].write_reg(REG_RTO, rto);
+    hosts[n].write_reg(REG_RETRY_LIMIT, retry_limit);
+    hosts[n].expect_reg(REG_CREDIT_MAX, credit_max, 32'h1FF, "CREDIT_MAX");
+    hosts[n].expect_reg(REG_CREDIT_PERIOD, period, 32'hFFFF, "CREDIT_PERIOD");
+    hosts[n].expect_reg(REG_RTO, rto, 32'hFF_FFFF, "RTO");
+    hosts[n].expect_reg(REG_RETRY_LIMIT, retry_limit, 32'hF, "RETRY_LIMIT");
+    hosts[n].setup_rings(10, 10);
+  end
+  for (int n = 0; n < NODES; n++)
+  for (int d = 0; d < NODES; d++) if (d != n) hosts[n].write_peer(d, PEER_UP, 1);
+  start_services();
+  clear_all_counters();
+endtask
+
+// Take both ends of a pair DOWN and open them again with a new epoch
+task automatic credit_reopen(int a, int b, int old_epoch, int new_epoch);
+  hosts[a].write_peer(b, PEER_DOWN, old_epoch);
+  hosts[b].write_peer(a, PEER_DOWN, old_epoch);
+  hosts[a].write_reg(REG_PEERS + 16 * b, PEER_UP | (new_epoch << 8));
+  hosts[b].write_reg(REG_PEERS + 16 * a, PEER_UP | (new_epoch << 8));
+  hosts[a].wait_peer(b, PEER_UP, new_epoch);
+  hosts[b].wait_peer(a, PEER_UP, new_epoch);
+endtask
+
+// Post 64-byte PUTs without a break until told to stop
+task automatic credit_poster(int node, int dest);
+  int i = 0;
+  credit_poster_busy = 1;
+  while (credit_posting) begin
+    hosts[node].post(make_put(node, dest, 64, 64 * (i % 1024), 64 * (i % 256)));
+    i++;
+    if (i % 8 == 0) hosts[node].doorbell();
+  end
+  hosts[node].doorbell();
+  credit_posted = i;
+  credit_poster_busy = 0;
+endtask
+
+// Walk a requester's TX and RX streams in time order. A PUT-only frame counts as retired when
+// an ACK PSN or SACK bit covers it and a frame with a GET or atomic when its RESP arrives, so
+// the count of open frames is never above the requester's own.
+function automatic void credit_walk(int requester, int responder, int tx_first, int rx_first,
+                                    int epoch, ref credit_sample samples[$],
+                                    ref longint unsigned throttles[$]);
+  bit open_get[int];
+  bit sent[int];
+  int j = rx_first;
+  samples.delete();
+  throttles.delete();
+  for (int i = tx_first; i <= review_tx[requester].size(); i++) begin
+    frame f = (i < review_tx[requester].size()) ? review_tx[requester][i] : null;
+
+    // Answers that arrived before this frame's first beat
+    while (j < review_rx[requester].size() && (f == null ||
+                                                 review_rx[requester][j].t_last < f.t_first)) begin
+      frame a = review_rx[requester][j++];
+      int keys[$];
+      if (a.b.size() < 64 || a.b[44] != responder || a.b[46] != epoch) continue;
+      if (a.b[43] & 1) throttles.push_back(a.t_last);
+      foreach (open_get[p]) keys.push_back(p);
+      foreach (keys[k])
+      if ((!open_get[keys[k]] && ack_covers(a.field(51, 3), a.field64(54), keys[k])) ||
+          (open_get[keys[k]] && a.frame_type() == FT_RESP && a.field(48, 3) == keys[k]))
+        open_get.delete(keys[k]);
+    end
+    if (f == null) break;
+    if (!is_request(f, responder) || f.b[46] != epoch) continue;
+    if (sent.exists(f.field(48, 3))) continue;
+    begin
+      credit_sample s = new();
+      int psn = f.field(48, 3);
+      s.t = f.t_first;
+      s.psn = psn;
+      s.in_flight = 1;
+      s.throttle = f.b[43] & 1;
+      foreach (open_get[p])
+      if (psn_diff(psn, p) + 1 > s.in_flight) s.in_flight = psn_diff(psn, p) + 1;
+      samples.push_back(s);
+      sent[psn] = 1;
+      open_get[psn] = request_has_get(f);
+    end
+  end
+endfunction
+
+// Largest window the requester may hold at a cycle. A THROTTLE frame counts only once it can
+// have been accepted (accept cycles after its last beat), and regrowth is counted from the
+// frame's last beat, so the bound never falls below the window.
+function automatic int credit_bound(longint unsigned t, longint unsigned throttles[$],
+                                    int credit_max, int period, int accept);
+  int window = credit_max;
+  longint unsigned previous = 0;
+  bit any = 0;
+  foreach (throttles[i]) begin
+    if (throttles[i] + accept > t) break;
+    if (any) window += int'((throttles[i] - previous + accept) / period);
+    if (window > credit_max) window = credit_max;
+    window = (window / 2 < 1) ? 1 : window / 2;
+    previous = throttles[i];
+    any = 1;
+  end
+  if (any) window += int'((t - previous) / period);
+  return (window > credit_max) ? credit_max : window;
+endfunction
+
+// Largest bound over the cycles in which the frame sent at t may have been formed
+function automatic int credit_bound_formed(longint unsigned t, longint unsigned throttles[$],
+                                           int credit_max, int period, int accept, int slack);
+  longint unsigned from = (t > slack) ? t - slack : 0;
+  int bound = credit_bound(t, throttles, credit_max, period, accept);
+  int other = credit_bound(from, throttles, credit_max, period, accept);
+  if (other > bound) bound = other;
+  foreach (throttles[i]) begin
+    longint unsigned edge_cycle = throttles[i] + accept - 1;
+    if (edge_cycle < from || edge_cycle > t) continue;
+    other = credit_bound(edge_cycle, throttles, credit_max, period, accept);
+    if (other > bound) bound = other;
+  end
+  return bound;
+endfunction
+
+function automatic int credit_peak(credit_sample samples[$], longint unsigned from,
+                                   longint unsigned to_cycle);
+  int peak = 0;
+  foreach (samples[i])
+  if (samples[i].t >= from && samples[i].t < to_cycle && samples[i].in_flight > peak)
+    peak = samples[i].in_flight;
+  return peak;
+endfunction
+
+//----------------------------------------------------------------------------
+// Tests
+//----------------------------------------------------------------------------
+
+// A THROTTLE episode halves the window, which then grows back one frame a period
+task automatic test_credit_throttle();
+  int credit_max, period, slack, accept, over, shown, slow_pct;
+  int low_bound, low_seen;
+  longint unsigned t_start, t_throttle_on, t_throttle_off, t_last, t_full, t_end;
+  credit_sample samples[$];
+  longint unsigned throttles[$];
+  int early_throttles, late_throttles, own_throttles;
+  if (!$value$plusargs("CREDIT_MAX=%d", credit_max)) credit_max = 16;
+  if (!$value$plusargs("CREDIT_PERIOD=%d", period)) period = 1024;
+  if (!$value$plusargs("CREDIT_SLACK=%d", slack)) slack = 1024;
+  if (!$value$plusargs("SLOW_PCT=%d", slow_pct)) slow_pct = 2;
+  accept = 64;
+
+  // One PUT a frame, so that the window limits the frames in flight
+  credit_bring_up(credit_max, period, 64, 0);
+  fill_all(65536);
+  review_start();
+  credit_posting = 1;
+  fork
+    credit_poster(0, 1);
+  join_none
+  t_start = net.cycle;
+  $display("[%0t] credit_throttle: window %0d, period %0d, PUTs from node 0 to node 1", $time,
+           credit_max, period);
+  hosts[0].cycles(6000);
+
+  // Slow the responder's writes and throttle above 64 bytes
+  t_throttle_on = net.cycle;
+  $display("[%0t] credit_throttle: node 1 writes slowed, RX_THROTTLE 64", $time);
+  hosts[1].write_reg(REG_RX_THROTTLE, 64);
+  hosts[1].expect_reg(REG_RX_THROTTLE, 64, 32'hFFFF, "RX_THROTTLE");
+  mem_ready_pct[1] = slow_pct;
+  hosts[0].cycles(8000);
+
+  // Let the buffer drain and the window grow back
+  t_throttle_off = net.cycle;
+  $display("[%0t] credit_throttle: writes restored, RX_THROTTLE 12288", $time);
+  mem_ready_pct[1] = 100;
+  hosts[1].write_reg(REG_RX_THROTTLE, 12288);
+  hosts[0].cycles((credit_max + 8) * period + 4000);
+  credit_posting = 0;
+  while (credit_poster_busy) @(posedge clk);
+  t_end = net.cycle;
+  finish_episode("credit_throttle");
+
+  // THROTTLE only from the slowed responder, and only while it was slowed
+  credit_walk(0, 1, 0, 0, 1, samples, throttles);
+  early_throttles = 0;
+  late_throttles = 0;
+  foreach (throttles[i]) begin
+    if (throttles[i] < t_throttle_on) early_throttles++;
+    if (throttles[i] > t_throttle_off + 4000) late_throttles++;
+  end
+  own_throttles = 0;
+  foreach (review_tx[0][i]) if (review_tx[0][i].b.size() >= 64 && review_tx[0][i].b[43] & 1)
+    own_throttles++;
+  $display("[%0t] credit_throttle: %0d REQ frames, %0d THROTTLE frames from node 1", $time,
+           samples.size(), throttles.size());
+  check(throttles.size() > 0, "credit_throttle: node 1 sent THROTTLE while its writes were slow");
+  check(early_throttles == 0, $sformatf(
+        "credit_throttle: no THROTTLE before the threshold was lowered (%0d)", early_throttles));
+  check(late_throttles == 0, $sformatf(
+        "credit_throttle: no THROTTLE once the buffer drained (%0d)", late_throttles));
+  check(own_throttles == 0, $sformatf(
+        "credit_throttle: node 0 never throttled (%0d frames)", own_throttles));
+
+  // Frames in flight never above the window the requester may have held when it formed them
+  over = 0;
+  shown = 0;
+  low_bound = credit_max;
+  low_seen = credit_max;
+  foreach (samples[i]) begin
+    int bound = credit_bound_formed(samples[i].t, throttles, credit_max, period, accept, slack);
+    if (samples[i].t > t_throttle_on && samples[i].t < t_throttle_off) begin
+      if (bound < low_bound) low_bound = bound;
+    end
+    if (samples[i].in_flight > bound) begin
+      over++;
+      if (shown++ < REPORT_LIMIT)
+        $display(
+            "credit_throttle: REQ psn %0d at cycle %0d with %0d frames open, window at most %0d",
+            samples[i].psn,
+            samples[i].t,
+            samples[i].in_flight,
+            bound
+        );
+    end
+  end
+  check(over == 0, $sformatf(
+        "credit_throttle: %0d REQ frames left with more frames open than the window allows",
+        over));
+  check(low_bound <= 2, $sformatf(
+        "credit_throttle: the THROTTLE frames halved the window to %0d", low_bound));
+
+  // Window used in full before the episode
+  begin
+    int peak = credit_peak(samples, t_start, t_throttle_on);
+    $display("[%0t] credit_throttle: up to %0d frames open before the episode", $time, peak);
+    check(peak == credit_max, $sformatf(
+          "credit_throttle: %0d frames open before the episode, window %0d", peak, credit_max));
+  end
+
+  // Frames open in each period after the last THROTTLE frame
+  t_last = (throttles.size() > 0) ? throttles[$] : t_throttle_off;
+  for (int k = 0; k <= credit_max + 4; k++) begin
+    longint unsigned from = t_last + longint'(k) * period;
+    $display("[%0t] credit_throttle: period %0d after the last THROTTLE: up to %0d frames open, bound %0d",
+             $time, k, credit_peak(samples, from, from + period),
+             credit_bound(from + period, throttles, credit_max, period, accept));
+  end
+
+  // Regrowth reaches the maximum once enough periods have passed
+  t_full = t_last + accept + longint'(credit_max + 1) * period + slack;
+  check(t_full + 2 * period < t_end, "credit_throttle: traffic ran past the regrowth");
+  begin
+    int peak = credit_peak(samples, t_full, t_end);
+    check(peak == credit_max, $sformatf(
+          "credit_throttle: %0d frames open after cycle %0d, window %0d", peak, t_full, credit_max
+          ));
+  end
+  check_counters("credit_throttle");
+endtask
+
+// Windows of one and two frames, and a CREDIT_MAX of 0 that acts as 1
+task automatic test_credit_max_small();
+  int settings[3] = '{1, 2, 0};
+  int tx_first[NODES];
+  int rx_first[NODES];
+  credit_bring_up(settings[0], 1024, 4096, 0);
+  fill_all();
+  review_start();
+  for (int mode = 0; mode < 3; mode++) begin
+    int window = (settings[mode] == 0) ? 1 : settings[mode];
+    string label = $sformatf("credit_max_small CREDIT_MAX %0d", settings[mode]);
+    if (mode > 0) begin
+      for (int n = 0; n < NODES; n++) hosts[n].write_reg(REG_CREDIT_MAX, settings[mode]);
+      credit_reopen(0, 1, mode, mode + 1);
+      clear_all_counters();
+    end
+    for (int n = 0; n < NODES; n++) begin
+      tx_first[n] = review_tx[n].size();
+      rx_first[n] = review_rx[n].size();
+    end
+
+    // Short bursts both ways, so that frames stay small and many
+    $display("[%0t] %s: PUTs and GETs both ways", $time, label);
+    for (int burst = 0; burst < 24; burst++) begin
+      for (int n = 0; n < NODES; n++) begin
+        wqe list[$];
+        for (int i = 0; i < 4; i++) list.push_back(random_request(n, 1 - n, WINDOW, 1024, 8));
+        post_all(n, list);
+      end
+      hosts[0].cycles($urandom_range(300));
+    end
+    finish_episode(label);
+
+    for (int n = 0; n < NODES; n++) begin
+      credit_sample samples[$];
+      longint unsigned throttles[$];
+      int over = 0;
+      int peak = 0;
+      credit_walk(n, 1 - n, tx_first[n], rx_first[n], mode + 1, samples, throttles);
+      foreach (samples[i]) begin
+        if (samples[i].in_flight > peak) peak = samples[i].in_flight;
+        if (samples[i].in_flight > window) begin
+          over++;
+          if (over <= REPORT_LIMIT)
+            $display("%s: node %0d REQ psn %0d at cycle %0d with %0d frames open", label, n,
+                     samples[i].psn, samples[i].t, samples[i].in_flight);
+        end
+      end
+      $display("[%0t] %s: node %0d sent %0d REQ frames, up to %0d open", $time, label, n,
+               samples.size(), peak);
+      check(samples.size() >= 8, $sformatf("%s: node %0d sent several frames", label, n));
+      check(throttles.size() == 0, $sformatf("%s: node %0d saw no THROTTLE", label, n));
+      check(over == 0, $sformatf(
+            "%s: node %0d sent %0d frames beyond a window of %0d", label, n, over, window));
+      check(peak == window, $sformatf(
+            "%s: node %0d filled its window of %0d (%0d open)", label, n, window, peak));
+    end
+    check_counters(label);
+  end
+endtask
+
+// A peer that never answers holds many queued requests while the others go on
+task automatic test_stall_peer();
+  int stalled = NODES - 1;
+  int rto, retry_limit;
+  check(NODES >= 4, "stall_peer runs with at least four engines");
+  if (NODES < 4) return;
+  if (!$value$plusargs("RTO=%d", rto)) rto = 8192;
+  if (!$value$plusargs("RETRY=%d", retry_limit)) retry_limit = 2;
+
+  // The window or the 256-frame limit closes the stalled peer
+  for (int mode = 0; mode < 2; mode++) begin
+    string label = $sformatf("stall_peer mode %0d", mode);
+    int stalled_count = (mode == 0) ? 180 : 420;
+    int stalled_length = (mode == 0) ? 1024 : 64;
+    int other_count = 200;
+    int other_length = (mode == 0) ? 128 : 64;
+    int mtu = (mode == 0) ? 4096 : 64;
+    int epoch = mode + 1;
+    wqe stalled_list[$];
+    wqe other_list[$];
+    wqe list[$];
+    int first = 0;
+    int formed, other_records, queued, landed_wrong, resends;
+    longint unsigned t_posted, t_first_sent, t_down_seen, t_landed;
+    longint unsigned resend_times[$];
+    int resend_psns[$];
+    bit [31:0] state;
+    int values[NUM_COUNTERS];
+
+    if (mode == 0) begin
+      credit_bring_up(4, 1024, mtu, 64, rto, retry_limit);
+      fill_all(32768);
+      review_start();
+    end else begin
+      // Reopen the stalled peer at both ends and close the others' window by the frame limit
+      for (int n = 0; n < NODES; n++) begin
+        hosts[n].write_reg(REG_CREDIT_MAX, 256);
+        hosts[n].set_mtu(mtu);
+      end
+      hosts[stalled].write_peer(0, PEER_DOWN, epoch - 1);
+      hosts[0].write_reg(REG_PEERS + 16 * stalled, PEER_UP | (epoch << 8));
+      hosts[stalled].write_reg(REG_PEERS, PEER_UP | (epoch << 8));
+      hosts[0].wait_peer(stalled, PEER_UP, epoch);
+      hosts[stalled].wait_peer(0, PEER_UP, epoch);
+      for (int d = 1; d < NODES - 1; d++) credit_reopen(0, d, epoch - 1, epoch);
+      clear_all_counters();
+      first = review_tx[0].size();
+    end
+    net.faults.set_pair(0, stalled, 1000, 0, 0, 0);
+    net.resend_allowed[0][stalled] = 1;
+    net.resent[0][stalled] = 0;
+
+    // The stalled peer's requests first, then the others' behind them in the ring
+    for (int i = 0; i < stalled_count; i++) begin
+      wqe w = make_put(0, stalled, stalled_length, (stalled_length * i) % 32768,
+                       (stalled_length * i) % 16384);
+      if (i % 40 == 1)
+        w = make_get(0, stalled, stalled_length, (stalled_length * i) % 32768, 16384 + 1024 * (i % 16));
+      stalled_list.push_back(w);
+      list.push_back(w);
+    end
+    for (int i = 0; i < other_count; i++) begin
+      wqe w = make_put(0, 1 + i % (NODES - 2), other_length, other_length * (i / (NODES - 2)),
+                       other_length * i % 16384);
+      other_list.push_back(w);
+      list.push_back(w);
+    end
+    $display("[%0t] %s: %0d requests to stalled peer %0d, then %0d to the others", $time, label,
+             stalled_count, stalled, other_count);
+    t_posted = net.cycle;
+    post_all(0, list);
+
+    // Wait until every request to the others has left and landed, or the peer went DOWN
+    t_landed = 0;
+    while (hosts[0].cq_count == 0 && net.cycle - t_posted < 4 * rto) begin
+      int frames_now, other_now;
+      hosts[0].cycles(64);
+      other_records = 0;
+      for (int d = 1; d < NODES - 1; d++) begin
+        count_requests(0, d, first, frames_now, other_now);
+        other_records += other_now;
+      end
+      if (other_records < other_count) continue;
+      landed_wrong = 0;
+      foreach (other_list[i])
+      for (int b = 0; b < other_list[i].length; b++)
+      if (memories[other_list[i].dest].read_byte(other_list[i].raddr + b) !=
+          memories[0].read_byte(other_list[i].laddr + b))
+        landed_wrong++;
+      if (landed_wrong == 0) begin
+        t_landed = net.cycle;
+        break;
+      end
+    end
+
+    // Records formed to the stalled peer, counting each PSN once
+    formed = 0;
+    begin
+      bit seen_psn[int];
+      for (int i = first; i < review_tx[0].size(); i++)
+      if (is_request(review_tx[0][i], stalled) && !seen_psn.exists(review_tx[0][i].field(48, 3)))
+      begin
+        seen_psn[review_tx[0][i].field(48, 3)] = 1;
+        formed += review_tx[0][i].b[62];
+      end
+    end
+    queued = stalled_count - formed;
+    hosts[0].read_reg(REG_PEERS + 16 * stalled, state);
+    $display("[%0t] %s: %0d records formed to the stalled peer, %0d queued; %0d records to the others, all landed at cycle %0d",
+             $time, label, formed, queued, other_records, t_landed);
+    check(t_landed != 0, $sformatf(
+          "%s: the others' PUTs left and landed while the stalled peer was UP", label));
+    check(hosts[0].cq_count == 0 && state[1:0] == PEER_UP, $sformatf(
+          "%s: the stalled peer was still UP with no CQE (%0d CQEs, state %0d)", label,
+          hosts[0].cq_count, state[1:0]));
+    check(queued > 128, $sformatf(
+          "%s: more than 128 requests queued for the stalled peer (%0d)", label, queued));
+
+    // Open frames end with RETRY_EXCEEDED, queued requests with PEER_DOWN
+    foreach (stalled_list[i]) begin
+      stalled_list[i].allowed.delete();
+      stalled_list[i].allowed.push_back(i < formed ? ST_RETRY_EXCEEDED : ST_PEER_DOWN);
+    end
+    hosts[0].wait_done(8 * rto + 20000, label);
+    if (hosts[0].cq_count < hosts[0].posted.size()) return;
+    hosts[0].read_reg(REG_PEERS + 16 * stalled, state);
+    check(state[1:0] == PEER_DOWN, $sformatf(
+          "%s: the stalled peer is DOWN after the retry limit (state %0d)", label, state[1:0]));
+    hosts[0].peer_state[stalled] = PEER_DOWN;
+    net.peer_state[0][stalled] = PEER_DOWN;
+    net.peer_down(0, stalled);
+
+    // Timeouts of the oldest frame: one deadline a timeout, the retry limit, then DOWN
+    t_first_sent = 0;
+    resends = 0;
+    begin
+      bit seen_psn[int];
+      for (int i = first; i < review_tx[0].size(); i++) begin
+        frame f = review_tx[0][i];
+        if (!is_request(f, stalled)) continue;
+        if (t_first_sent == 0) t_first_sent = f.t_first;
+        if (seen_psn.exists(f.field(48, 3))) begin
+          resends++;
+          resend_times.push_back(f.t_first);
+          resend_psns.push_back(f.field(48, 3));
+        end
+        seen_psn[f.field(48, 3)] = 1;
+      end
+    end
+    t_down_seen = stalled_list[0].t_cqe;
+    $display("[%0t] %s: first frame to the stalled peer at cycle %0d, sent again at %p (PSNs %p), first CQE seen at %0d",
+             $time, label, t_first_sent, resend_times, resend_psns, t_down_seen);
+    check(resends == retry_limit, $sformatf(
+          "%s: %0d frames sent again, retry limit %0d", label, resends, retry_limit));
+    foreach (resend_times[k]) begin
+      longint unsigned low = t_first_sent + longint'(k + 1) * rto;
+      longint unsigned high = t_first_sent + longint'(k + 1) * (rto + 128) + 1024;
+      check(resend_psns[k] == 0 && resend_times[k] >= low && resend_times[k] <= high, $sformatf(
+            "%s: retransmission %0d of PSN %0d at cycle %0d, expected PSN 0 in %0d to %0d",
+            label, k + 1, resend_psns[k], resend_times[k], low, high));
+    end
+    check(t_down_seen >= t_first_sent + longint'(retry_limit + 1) * rto &&
+              t_down_seen <= t_first_sent + longint'(retry_limit + 1) * (rto + 128) + 4000,
+          $sformatf("%s: CQEs of the stalled peer from cycle %0d, expiry %0d due at %0d", label,
+                    t_down_seen, retry_limit + 1,
+                    t_first_sent + longint'(retry_limit + 1) * rto));
+
+    // The others' CQEs follow in ring order
+    foreach (other_list[i])
+    check(other_list[i].done && other_list[i].t_cqe >= t_down_seen, $sformatf(
+          "%s: CQE of %s after the stalled peer's", label, other_list[i].describe()));
+
+    // New requests to the DOWN peer fail in the decoder, the others still complete
+    list.delete();
+    for (int i = 0; i < 6; i++)
+    list.push_back(make_put(0, (i % 2) ? stalled : 1 + i % (NODES - 2), 64, 20000 + 64 * i,
+                            64 * i));
+    post_all(0, list);
+    finish_episode(label);
+
+    // Counters: the switch dropped every frame of the pair
+    hosts[0].read_counters(values);
+    $display("[%0t] %s: node 0 TIMEOUTS %0d, RETRANSMITS %0d, TX_REQ %0d (%0d on the wire, %0d sent again)",
+             $time, label, values[CNT_TIMEOUTS], values[CNT_RETRANSMITS], values[CNT_TX_REQ],
+             net.tx_frames[0][FT_REQ] - base_tx[0][FT_REQ], resends);
+    check(values[CNT_TX_REQ] == net.tx_frames[0][FT_REQ] - base_tx[0][FT_REQ] ||
+              values[CNT_TX_REQ] == net.tx_frames[0][FT_REQ] - base_tx[0][FT_REQ] - resends,
+          $sformatf("%s: TX_REQ counts the REQ frames sent", label));
+    counter_expect[0][CNT_TX_REQ] = -1;
+    counter_expect[0][CNT_TIMEOUTS] = retry_limit + 1;
+    counter_expect[0][CNT_RETRANSMITS] = resends;
+    check_counters(label);
+    net.faults.set_pair(0, stalled, 0, 0, 0, 0);
+    net.resend_allowed[0][stalled] = 0;
+  end
+endtask
+
+//----------------------------------------------------------------------------
+// PUT and atomic on one remote word
+//----------------------------------------------------------------------------
+
+// Check one PUT and one atomic on a word against the ordering table
+function automatic void check_put_word(wqe put, wqe atomic, longint unsigned start,
+                                       longint unsigned seen, int order, string label,
+                                       ref int saw_put, ref int put_lost);
+  longint unsigned after_put = start;
+  longint unsigned result = atomic.result_seen;
+  longint unsigned written;
+  bit [7:0] covered = 0;
+  bit writes;
+  bit ok;
+  for (int b = 0; b < 8; b++) begin
+    longint unsigned addr = atomic.raddr + b;
+    if (addr >= put.raddr && addr < put.raddr + put.length) begin
+      after_put[b*8+:8] = memories[0].read_byte(put.laddr + (addr - put.raddr));
+      covered[b] = 1;
+    end
+  end
+  ok = atomic.done && atomic.status_seen == ST_OK && put.done && put.status_seen == ST_OK;
+
+  // Same epoch: before or after the PUT; a fence keeps ring order
+  if (order == 0) ok &= (result == start || result == after_put);
+  else if (order == 1) ok &= (result == after_put);
+  else ok &= (result == start);
+  writes = (atomic.opcode == OP_FADD) || (result == atomic.operand_a);
+  written = apply_op_value(atomic, result);
+  for (int b = 0; b < 8; b++) begin
+    byte unsigned value = seen[b*8+:8];
+    if (!covered[b]) ok &= (value == (writes ? written[b*8+:8] : start[b*8+:8]));
+    else if (order == 1) ok &= (value == (writes ? written[b*8+:8] : after_put[b*8+:8]));
+    else if (order == 2) ok &= (value == after_put[b*8+:8]);
+    else ok &= (value == after_put[b*8+:8] || (writes && value == written[b*8+:8]));
+  end
+  if (result == after_put && after_put != start) saw_put++;
+  if (result == start && after_put != start && writes && covered != 0 &&
+      seen[7:0] == written[7:0] && covered[0])
+    put_lost++;
+  check(ok, $sformatf(
+        "%s: word %h from %h, PUT of %0d bytes at %h makes %h, %s returned %h and left %h",
+        label,
+        atomic.raddr,
+        start,
+        put.length,
+        put.raddr,
+        after_put,
+        atomic.opcode == OP_FADD ? "FADD" : "CAS",
+        result,
+        seen
+        ));
+endfunction
+
+// PUTs and atomics on the same words, in one epoch and across a fence
+task automatic test_atomic_put_word();
+  int rounds;
+  int saw_put = 0;
+  int put_lost = 0;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 4;
+  atomic_bring_up();
+  for (int r = 0; r < rounds; r++) begin
+    wqe puts[$];
+    wqe atomics[$];
+    longint unsigned starts[$];
+    int orders[$];
+    wqe list[$];
+    string label = $sformatf("atomic_put_word round %0d", r);
+    for (int i = 0; i < 40; i++) begin
+      longint unsigned word = ATOMIC_BASE + 64'h100 * longint'(i);
+      longint unsigned start = {$urandom, $urandom};
+      int kind = $urandom_range(2);
+      int order = (i % 4 == 3) ? 1 + $urandom_range(1) : 0;
+      bit put_first = (order == 1) || (order == 0 && $urandom_range(1));
+      longint unsigned after;
+      wqe put, atomic;
+      write_word(1, word, start);
+
+      // The whole word, a part of it, or a longer run over it
+      case (kind)
+        0: put = make_put(0, 1, 8, 0, 256 * i);
+        1: begin
+          int offset = $urandom_range(7);
+          put = make_put(0, 1, 1 + $urandom_range(7 - offset), 0, 256 * i);
+          put.raddr = word + offset;
+        end
+        default: put = make_put(0, 1, 24 + $urandom_range(100), 0, 256 * i);
+      endcase
+      if (kind != 1) put.raddr = word - 8 * $urandom_range(kind == 0 ? 0 : 2);
+      after = start;
+      for (int b = 0; b < 8; b++)
+      if (word + b >= put.raddr && word + b < put.raddr + put.length)
+        after[b*8+:8] = memories[0].read_byte(put.laddr + (word + b - put.raddr));
+      if ($urandom_range(1)) atomic = make_fadd(0, 1, word, {$urandom, $urandom});
+      else atomic = make_cas(0, 1, word, $urandom_range(1) ? start : after, {$urandom, $urandom});
+      if (order != 0) begin
+        if (put_first) atomic.fence = 1;
+        else put.fence = 1;
+      end
+
+      // Requests to other bytes between them, so that they share a frame or not
+      if (put_first) list.push_back(put);
+      else list.push_back(atomic);
+      for (int k = $urandom_range(3); k > 0; k--)
+      list.push_back(make_put(0, 1, 1 + $urandom_range(200), 8192 + 256 * $urandom_range(31),
+                              12288 + $urandom_range(2000)));
+      if (put_first) list.push_back(atomic);
+      else list.push_back(put);
+      if (order != 0) void'(expect_result(atomic, put_first ? after : start));
+      puts.push_back(put);
+      atomics.push_back(atomic);
+      starts.push_back(start);
+      orders.push_back(put_first ? order : (order == 0 ? 0 : 2));
+    end
+
+    // Post in bursts, so that a pair sometimes spans two frames
+    $display("[%0t] %s: %0d PUT and atomic pairs", $time, label, puts.size());
+    foreach (list[i]) begin
+      hosts[0].post(list[i]);
+      if ($urandom_range(5) == 0) begin
+        hosts[0].doorbell();
+        hosts[0].cycles($urandom_range(150));
+      end
+    end
+    hosts[0].doorbell();
+    for (int n = 0; n < NODES; n++) hosts[n].wait_done(300000, label);
+    for (int n = 0; n < NODES; n++) hosts[n].check_idle(label);
+
+    // Each pair against the ordering table
+    foreach (atomics[i])
+    check_put_word(puts[i], atomics[i], starts[i], read_word(1, atomics[i].raddr), orders[i],
+                   label, saw_put, put_lost);
+
+    // Hand the PUTs to the byte model, then take the words as checked above
+    for (int n = 0; n < NODES; n++) hosts[n].resolve();
+    foreach (atomics[i]) begin
+      longint unsigned seen = read_word(1, atomics[i].raddr);
+      for (int b = 0; b < 8; b++)
+      model.images[1].set_known(atomics[i].raddr + b, seen[b*8+:8]);
+    end
+    void'(model.check_memories(NODES, label));
+    begin_episode();
+  end
+  $display("[%0t] atomic_put_word: %0d atomics read the PUT's bytes, %0d wrote over a PUT they did not read",
+           $time, saw_put, put_lost);
+  check_counters("atomic_put_word");
+endtask
+
+task automatic run_credit_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "credit_throttle": test_credit_throttle();
+    "credit_max_small": test_credit_max_small();
+    "stall_peer": test_stall_peer();
+    "atomic_put_word": test_atomic_put_word();
+    default: found = 0;
+  endcase
+endtask
