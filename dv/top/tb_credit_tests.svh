@@ -50,8 +50,15 @@ endtask
 // Post 64-byte PUTs without a break until told to stop
 task automatic credit_poster(int node, int dest);
   int i = 0;
+  int limit;
+  if (!$value$plusargs("POST_AHEAD=%d", limit)) limit = 1 << 20;
   credit_poster_busy = 1;
   while (credit_posting) begin
+    if (hosts[node].posted.size() - hosts[node].cq_count >= limit) begin
+      if (hosts[node].doorbell_due) hosts[node].doorbell();
+      hosts[node].cycles(16);
+      continue;
+    end
     hosts[node].post(make_put(node, dest, 64, 64 * (i % 1024), 64 * (i % 256)));
     i++;
     if (i % 8 == 0) hosts[node].doorbell();
