@@ -183,7 +183,8 @@ Third review
      - No fault in the design. Commit counts an atomic only when its WQE
        passed validation, as the issue window does, so the CQE of slot 0
        pulses nothing. The architecture guide now says so.
-     - not yet covered by a directed test
+     - ``top_review_invalid_atomic_s1`` posts this case with A's B
+       responses held and checks that slot 33 waits until they return
    * - DR22
      - An 81-beat REQ frame loads its last beat, and the arbiter takes
        another 81-beat REQ frame for the boundary. The MAC holds ``tready``
@@ -195,7 +196,10 @@ Third review
      - No fault in the design. A request claims the boundary in its own
        cycle, before its header is built, so no lower class can load a
        first beat in that cycle, as the architecture guide states.
-     - ``a_ack_wait`` in every test; not yet covered by a directed test
+     - ``a_ack_wait`` in every test. ``top_review_ack_boundary_s1`` sends
+       81-beat REQ frames against single-PUT frames the other way until
+       ACK requests have met a held last beat, and checks that an ACK frame
+       follows each within the bound
    * - DR23
      - In the large build at node 0, sources 2 and 3 arrive on different
        lanes. Both send a FADD of 1 to word W at once. Each lane's atomic
@@ -218,7 +222,9 @@ Third review
        no fetch is in flight goes to the output queue, so ``m_valid`` is
        high whenever the FIFO holds a word.
      - ``make formal`` (``mr_fifo_ram``, which proves ``m_valid`` equal to
-       a non-empty FIFO)
+       a non-empty FIFO). ``top_review_fifo_bypass_s1`` pushes bursts into
+       an empty RAM-form FIFO with the consumer ready and compares
+       ``m_valid`` with a queue every cycle
 
 These cases were also worked through and found sound: the late ACK fields
 (the IPv4 checksum is unchanged and the fields never go back while the peer

@@ -369,8 +369,7 @@ package mr_host_pkg;
       check(entry[96] == phase && entry[127:97] == 0, $sformatf(
             "node %0d CQE %0d phase word %h, expected phase %0d", node, index, entry[127:96], phase
             ));
-      if (w.sends() && (w.status_seen == ST_PEER_DOWN || w.status_seen == ST_RETRY_EXCEEDED))
-        net.resolve_wqe(node, w);
+      if (w.sends() && w.given_up()) net.resolve_wqe(node, w);
       finished.push_back(w);
     endtask
 

@@ -383,6 +383,11 @@ package mr_tb_pkg;
       return predicted == ST_OK && (opcode == OP_PUT || opcode == OP_GET || atomic());
     endfunction
 
+    // Completed without an answer, so the request may or may not have executed at the peer
+    function bit given_up();
+      return status_seen == ST_PEER_DOWN || status_seen == ST_RETRY_EXCEEDED;
+    endfunction
+
     // Encode the header block and any data blocks the WQE occupies
     function void encode(ref byte unsigned image[]);
       image = new[occupied * 32];

@@ -552,7 +552,7 @@ endtask
 // Check one PUT and one atomic on a word against the ordering table
 function automatic void check_put_word(wqe put, wqe atomic, longint unsigned start,
                                        longint unsigned seen, int order, string label,
-                                       ref int saw_put, ref int put_lost);
+                                       ref int saw_put[4], ref int put_lost);
   longint unsigned after_put = start;
   longint unsigned result = atomic.result_seen;
   longint unsigned written;
@@ -569,7 +569,7 @@ function automatic void check_put_word(wqe put, wqe atomic, longint unsigned sta
   ok = atomic.done && atomic.status_seen == ST_OK && put.done && put.status_seen == ST_OK;
 
   // Same epoch: before or after the PUT; a fence keeps ring order
-  if (order == 0) ok &= (result == start || result == after_put);
+  if (order == 0 || order == 3) ok &= (result == start || result == after_put);
   else if (order == 1) ok &= (result == after_put);
   else ok &= (result == start);
   writes = (atomic.opcode == OP_FADD) || (result == atomic.operand_a);
@@ -581,7 +581,7 @@ function automatic void check_put_word(wqe put, wqe atomic, longint unsigned sta
     else if (order == 2) ok &= (value == after_put[b*8+:8]);
     else ok &= (value == after_put[b*8+:8] || (writes && value == written[b*8+:8]));
   end
-  if (result == after_put && after_put != start) saw_put++;
+  if (result == after_put && after_put != start) saw_put[order]++;
   if (result == start && after_put != start && writes && covered != 0 &&
       seen[7:0] == written[7:0] && covered[0])
     put_lost++;
@@ -602,7 +602,8 @@ endfunction
 // PUTs and atomics on the same words, in one epoch and across a fence
 task automatic test_atomic_put_word();
   int rounds;
-  int saw_put = 0;
+  int saw_put[4] = '{0, 0, 0, 0};
+  int pairs[4] = '{0, 0, 0, 0};
   int put_lost = 0;
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 4;
   atomic_bring_up();
@@ -657,7 +658,8 @@ task automatic test_atomic_put_word();
       puts.push_back(put);
       atomics.push_back(atomic);
       starts.push_back(start);
-      orders.push_back(put_first ? order : (order == 0 ? 0 : 2));
+      orders.push_back(put_first ? order : (order == 0 ? 3 : 2));
+      pairs[orders[$]]++;
     end
 
     // Post in bursts, so that a pair sometimes spans two frames
@@ -688,8 +690,12 @@ task automatic test_atomic_put_word();
     void'(model.check_memories(NODES, label));
     begin_episode();
   end
-  $display("[%0t] atomic_put_word: %0d atomics read the PUT's bytes, %0d wrote over a PUT they did not read",
-           $time, saw_put, put_lost);
+  $display("[%0t] atomic_put_word: same epoch, PUT first in the ring: %0d of %0d atomics read the PUT's bytes",
+           $time, saw_put[0], pairs[0]);
+  $display("[%0t] atomic_put_word: same epoch, atomic first in the ring: %0d of %0d atomics read the PUT's bytes",
+           $time, saw_put[3], pairs[3]);
+  $display("[%0t] atomic_put_word: fenced: %0d of %0d and %0d of %0d; %0d atomics wrote over a PUT they did not read",
+           $time, saw_put[1], pairs[1], saw_put[2], pairs[2], put_lost);
   check_counters("atomic_put_word");
 endtask
 
