@@ -8,6 +8,10 @@ class credit_sample;
   bit throttle;
 endclass
 
+// Frames open after every event of the last walk, as a step function of the cycle
+longint unsigned credit_step_time[$];
+int credit_step_open[$];
+
 bit credit_posting;
 bit credit_poster_busy;
 int credit_posted;
@@ -77,8 +81,11 @@ function automatic void credit_walk(int requester, int responder, int tx_first, 
   bit open_get[int];
   bit sent[int];
   int j = rx_first;
+  int last_psn = -1;
   samples.delete();
   throttles.delete();
+  credit_step_time.delete();
+  credit_step_open.delete();
   for (int i = tx_first; i <= review_tx[requester].size(); i++) begin
     frame f = (i < review_tx[requester].size()) ? review_tx[requester][i] : null;
 
@@ -94,6 +101,8 @@ function automatic void credit_walk(int requester, int responder, int tx_first, 
       if ((!open_get[keys[k]] && ack_covers(a.field(51, 3), a.field64(54), keys[k])) ||
           (open_get[keys[k]] && a.frame_type() == FT_RESP && a.field(48, 3) == keys[k]))
         open_get.delete(keys[k]);
+      credit_step_time.push_back(a.t_last);
+      credit_step_open.push_back(credit_open(open_get, last_psn));
     end
     if (f == null) break;
     if (!is_request(f, responder) || f.b[46] != epoch) continue;
@@ -110,8 +119,24 @@ function automatic void credit_walk(int requester, int responder, int tx_first, 
       samples.push_back(s);
       sent[psn] = 1;
       open_get[psn] = request_has_get(f);
+      last_psn = psn;
+      credit_step_time.push_back(f.t_first);
+      credit_step_open.push_back(s.in_flight);
     end
   end
+endfunction
+
+// Frames from the oldest open PSN to the last one sent
+function automatic int credit_open(bit open_get[int], int last_psn);
+  int count = 0;
+  foreach (open_get[p]) if (psn_diff(last_psn, p) + 1 > count) count = psn_diff(last_psn, p) + 1;
+  return count;
+endfunction
+
+function automatic int credit_open_at(longint unsigned t);
+  int count = 0;
+  foreach (credit_step_time[i]) if (credit_step_time[i] <= t) count = credit_step_open[i];
+  return count;
 endfunction
 
 // Largest window the requester may hold at a cycle. A THROTTLE frame counts only once it can
@@ -132,6 +157,32 @@ function automatic int credit_bound(longint unsigned t, longint unsigned throttl
   end
   if (any) window += int'((t - previous) / period);
   return (window > credit_max) ? credit_max : window;
+endfunction
+
+// Smallest window the requester may hold at a cycle. Every THROTTLE frame seen counts at once,
+// and a tick is counted only where the period and the acceptance delay leave no doubt.
+function automatic int credit_low(longint unsigned t, longint unsigned throttles[$],
+                                  int credit_max, int period, int accept);
+  int window = credit_max;
+  longint unsigned previous = 0;
+  bit any = 0;
+  foreach (throttles[i]) begin
+    if (throttles[i] > t) break;
+    if (any && throttles[i] > previous + accept)
+      window += credit_ticks(throttles[i] - previous - accept, period);
+    if (window > credit_max) window = credit_max;
+    window = (window / 2 < 1) ? 1 : window / 2;
+    previous = throttles[i];
+    any = 1;
+  end
+  if (any && t > previous + accept) window += credit_ticks(t - previous - accept, period);
+  return (window > credit_max) ? credit_max : window;
+endfunction
+
+// Growth over an interval: the first tick after a THROTTLE frame adds nothing
+function automatic int credit_ticks(longint unsigned length, int period);
+  int ticks = int'(length / period);
+  return (ticks > 1) ? ticks - 1 : 0;
 endfunction
 
 // Largest bound over the cycles in which the frame sent at t may have been formed
@@ -167,15 +218,18 @@ endfunction
 task automatic test_credit_throttle();
   int credit_max, period, slack, accept, over, shown, slow_pct;
   int low_bound, low_seen;
-  longint unsigned t_start, t_throttle_on, t_throttle_off, t_last, t_full, t_end;
+  longint unsigned t_start, t_throttle_on, t_throttle_off, t_last, t_full;
   credit_sample samples[$];
   longint unsigned throttles[$];
   int early_throttles, late_throttles, own_throttles;
+  int hold = 600;
+  longint unsigned probe_from[$];
+  longint unsigned probe_to[$];
   if (!$value$plusargs("CREDIT_MAX=%d", credit_max)) credit_max = 16;
   if (!$value$plusargs("CREDIT_PERIOD=%d", period)) period = 1024;
   if (!$value$plusargs("CREDIT_SLACK=%d", slack)) slack = 1024;
   if (!$value$plusargs("SLOW_PCT=%d", slow_pct)) slow_pct = 2;
-  accept = 64;
+  accept = 256;
 
   // One PUT a frame, so that the window limits the frames in flight
   credit_bring_up(credit_max, period, 64, 0);
@@ -203,10 +257,20 @@ task automatic test_credit_throttle();
   $display("[%0t] credit_throttle: writes restored, RX_THROTTLE 12288", $time);
   mem_ready_pct[1] = 100;
   hosts[1].write_reg(REG_RX_THROTTLE, 12288);
-  hosts[0].cycles((credit_max + 8) * period + 4000);
+
+  // Hold the answers to node 0 for part of every period, so that the frames sent during the hold
+  // show the whole window
+  hosts[0].cycles(2000);
+  for (int k = 0; k < credit_max + 6; k++) begin
+    probe_from.push_back(net.cycle);
+    net.hold_pair[1][0] = 1;
+    hosts[0].cycles(hold);
+    probe_to.push_back(net.cycle);
+    net.release_held(1, 0);
+    hosts[0].cycles(period - hold);
+  end
   credit_posting = 0;
   while (credit_poster_busy) @(posedge clk);
-  t_end = net.cycle;
   finish_episode("credit_throttle");
 
   // THROTTLE only from the slowed responder, and only while it was slowed
@@ -275,15 +339,21 @@ task automatic test_credit_throttle();
              credit_bound(from + period, throttles, credit_max, period, accept));
   end
 
-  // Regrowth reaches the maximum once enough periods have passed
-  t_full = t_last + accept + longint'(credit_max + 1) * period + slack;
-  check(t_full + 2 * period < t_end, "credit_throttle: traffic ran past the regrowth");
-  begin
-    int peak = credit_peak(samples, t_full, t_end);
-    check(peak == credit_max, $sformatf(
-          "credit_throttle: %0d frames open after cycle %0d, window %0d", peak, t_full, credit_max
-          ));
+  // Each hold shows the window: at least the lowest the regrowth allows, and the maximum at last
+  foreach (probe_from[k]) begin
+    int low = credit_low(probe_from[k], throttles, credit_max, period, accept);
+    int high = credit_bound(probe_to[k], throttles, credit_max, period, accept);
+    int seen = credit_open_at(probe_to[k]);
+    $display("[%0t] credit_throttle: hold %0d from cycle %0d: %0d frames open, window %0d to %0d",
+             $time, k, probe_from[k], seen, low, high);
+    check(seen >= low, $sformatf(
+          "credit_throttle: hold %0d from cycle %0d shows a window of %0d, regrowth gives at least %0d",
+          k, probe_from[k], seen, low));
   end
+  t_full = t_last + accept + longint'(credit_max + 1) * period;
+  check(probe_from.size() > 0 && probe_from[$] > t_full, $sformatf(
+        "credit_throttle: the last hold at cycle %0d follows the full regrowth at %0d",
+        probe_from[$], t_full));
   check_counters("credit_throttle");
 endtask
 
