@@ -378,8 +378,13 @@ task automatic test_credit_max_small();
       rx_first[n] = review_rx[n].size();
     end
 
-    // Short bursts both ways, so that frames stay small and many
+    // Full frames at once, then short bursts both ways, so that frames stay small and many
     $display("[%0t] %s: PUTs and GETs both ways", $time, label);
+    for (int n = 0; n < NODES; n++) begin
+      wqe list[$];
+      for (int i = 0; i < window + 2; i++) list.push_back(make_put(n, 1 - n, 4096, 0, 4096 * i));
+      post_all(n, list);
+    end
     for (int burst = 0; burst < 24; burst++) begin
       for (int n = 0; n < NODES; n++) begin
         wqe list[$];
@@ -440,7 +445,7 @@ task automatic test_stall_peer();
     wqe other_list[$];
     wqe list[$];
     int first = 0;
-    int formed, other_records, queued, landed_wrong, resends;
+    int formed, other_records, queued, landed_wrong, resends, done_before;
     longint unsigned t_posted, t_first_sent, t_down_seen, t_landed;
     longint unsigned resend_times[$];
     int resend_psns[$];
@@ -488,11 +493,12 @@ task automatic test_stall_peer();
     $display("[%0t] %s: %0d requests to stalled peer %0d, then %0d to the others", $time, label,
              stalled_count, stalled, other_count);
     t_posted = net.cycle;
+    done_before = hosts[0].cq_count;
     post_all(0, list);
 
     // Wait until every request to the others has left and landed, or the peer went DOWN
     t_landed = 0;
-    while (hosts[0].cq_count == 0 && net.cycle - t_posted < 4 * rto) begin
+    while (hosts[0].cq_count == done_before && net.cycle - t_posted < 4 * rto) begin
       int frames_now, other_now;
       hosts[0].cycles(64);
       other_records = 0;
@@ -530,9 +536,9 @@ task automatic test_stall_peer();
              $time, label, formed, queued, other_records, t_landed);
     check(t_landed != 0, $sformatf(
           "%s: the others' PUTs left and landed while the stalled peer was UP", label));
-    check(hosts[0].cq_count == 0 && state[1:0] == PEER_UP, $sformatf(
+    check(hosts[0].cq_count == done_before && state[1:0] == PEER_UP, $sformatf(
           "%s: the stalled peer was still UP with no CQE (%0d CQEs, state %0d)", label,
-          hosts[0].cq_count, state[1:0]));
+          hosts[0].cq_count - done_before, state[1:0]));
     check(queued > 128, $sformatf(
           "%s: more than 128 requests queued for the stalled peer (%0d)", label, queued));
 
