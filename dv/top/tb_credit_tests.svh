@@ -319,7 +319,7 @@ task automatic test_credit_throttle();
   check(over == 0, $sformatf(
         "credit_throttle: %0d REQ frames left with more frames open than the window allows",
         over));
-  check(low_bound <= 2, $sformatf(
+  check(low_bound <= credit_max / 4, $sformatf(
         "credit_throttle: the THROTTLE frames halved the window to %0d", low_bound));
 
   // Window used in full before the episode
