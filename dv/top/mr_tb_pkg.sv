@@ -693,6 +693,10 @@ package mr_tb_pkg;
     fault_switch faults = new();
     bit reanswers[MAX_NODES][NUM_PEERS];
 
+    // Pairs whose REQ frames may leave again with their PSN, and the copies seen
+    bit resend_allowed[MAX_NODES][NUM_PEERS];
+    int resent[MAX_NODES][NUM_PEERS];
+
     // Configuration shadows
     bit [47:0] own_mac[MAX_NODES];
     bit [31:0] own_ip[MAX_NODES];
@@ -1166,6 +1170,7 @@ package mr_tb_pkg;
       string tag = $sformatf("node %0d REQ psn %0d to node %0d sent again", node, psn, dst);
       retx_frames[node]++;
       retx_pair[node][dst]++;
+      resent[node][dst]++;
       if (verbose) $display("[%0d] %s", cycle, tag);
       for (int r = 0; r < first.b[62] && same && offset + 16 <= f.b.size(); r++) begin
         int op = first.b[offset] >> 4;

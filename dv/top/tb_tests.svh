@@ -1026,11 +1026,13 @@ endtask
 
 `include "tb_rate_tests.svh"
 
-`include "tb_review_tests.svh"
-
 `include "tb_fault_tests.svh"
 
 `include "tb_atomic_tests.svh"
+
+`include "tb_review_tests.svh"
+
+`include "tb_credit_tests.svh"
 
 `include "tb_retx_tests.svh"
 
@@ -1089,6 +1091,11 @@ task automatic run_test(string name);
     "retx_fence_full": test_retx_fence_full();
     "retx_limit": test_retx_limit();
     "rate_loss": test_rate_loss();
-    default: $fatal(1, "unknown test %s", name);
+    default: begin
+      bit found;
+      run_review_test(name, found);
+      if (!found) run_credit_test(name, found);
+      if (!found) $fatal(1, "unknown test %s", name);
+    end
   endcase
 endtask
