@@ -33,7 +33,7 @@ for macro in "$@"; do
 done
 
 # Slack by the layout estimate, then by ideal clocks before repair
-estimate=$(grep -m1 "FLOW-040" "$log")
+estimate=$(grep -m1 "\[FLOW-040\]" "$log")
 if [ -z "$estimate" ]; then
   fail "no timing summary"
 else
