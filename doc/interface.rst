@@ -207,7 +207,7 @@ Index  Name                  Counts
 19     RX_WRONG_LANE         frames arriving on the other port
 20     RX_PEER_DOWN          frames from a source that is not UP
 21     RX_FRAMES             frames accepted
-22     TX_REQ                REQ frames sent
+22     TX_REQ                REQ frames sent, frames sent again included
 23     TX_RESP               RESP frames sent
 24     TX_ACK                ACK frames sent
 25     WQE_ERRORS            WQEs failing validation
@@ -574,9 +574,9 @@ expiry is counted in TIMEOUTS.
 At an expiry the oldest unretired frame is sent again when it is open (a
 frame whose RESP has been received is landing and is not sent again). The
 frame keeps its PSN, its WQEs and its records. It is built again from the
-submission ring's WQEs, and PUT payload is read again from LADDR. The
-destination's retry count rises by one, and it returns to zero when the
-oldest unretired frame retires. When an expiry finds the retry count equal
+submission ring's WQEs, and PUT payload is read again from LADDR. Each
+frame sent again in this way raises the destination's retry count by one,
+and the count returns to zero when the oldest unretired frame retires. When an expiry finds the retry count equal
 to RETRY_LIMIT, nothing is sent. The destination goes DOWN instead, each WQE
 of its open frames completes with RETRY_EXCEEDED in ring order, its queued
 WQEs complete with PEER_DOWN, and its answered frames finish normally.
@@ -606,7 +606,9 @@ when the destination goes UP. Every accepted frame from the destination
 with THROTTLE set halves it, rounding down, to no less than 1. A credit tick
 comes every CREDIT_PERIOD cycles, and at a tick the window of each
 destination that sent no THROTTLE bit since the tick before grows by one,
-up to CREDIT_MAX. Formation to a destination stops while the frames from its
+up to CREDIT_MAX. CREDIT_PERIOD 0 stops the regrowth. A change of
+CREDIT_MAX takes effect at the next tick, which also lowers every larger
+window to it. Formation to a destination stops while the frames from its
 oldest unretired PSN to its last formed PSN fill its window, and resumes
 when retirement or regrowth makes room. A frame formed before a halving is
 still sent.
