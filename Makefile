@@ -15,7 +15,7 @@ include dv/gate/gate.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all check lint test elab model mutants clean
+.PHONY: all check lint test elab model mutants mutants-equiv clean
 
 all: check
 
@@ -54,6 +54,12 @@ MUTANT_UNITS ?=
 mutants:
 	@mkdir -p $(BUILD)/mutants
 	python3 dv/mutants/mutants.py run '$(SIM_RUN)' '$(SIM_ELAB)' dv/tests.list '$(MUTANT_UNITS)'
+
+# Equivalence proofs of surviving mutants alone; MUTANT_IDS limits the run
+MUTANT_IDS ?=
+mutants-equiv:
+	@mkdir -p $(BUILD)/mutants
+	python3 dv/mutants/mutants.py equiv '$(MUTANT_IDS)'
 
 # Protocol models, outside CI
 MODELS := $(basename $(notdir $(wildcard model/*.m)))

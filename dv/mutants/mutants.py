@@ -10,6 +10,7 @@ import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.csv")
+PROOFS = os.path.join(ROOT, "dv", "mutants", "equiv", "proofs.txt")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "result", "context"]
 
 # Fault operators, tried in this order on a drawn line
@@ -171,14 +172,8 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def run_one(row, sim_run, sim_elab, tests):
-    """Apply one row to its own copy of the tree and run its test there."""
-    work = os.path.join(ROOT, "build", "mutants", row["id"])
-    shutil.rmtree(work, ignore_errors=True)
-    for folder in ("rtl", "dv"):
-        shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
-                        ignore=shutil.ignore_patterns("mutants"))
-    target = os.path.join(work, row["file"])
+def apply(row, target):
+    """Write the row's fault into the copy at target; False if its line is gone."""
     with open(target) as handle:
         text = handle.readlines()
     number = int(row["line"]) - 1
@@ -189,12 +184,66 @@ def run_one(row, sim_run, sim_elab, tests):
         if len(matches) > 1 and row.get("context"):
             matches = [i for i in matches if i > 0 and text[i - 1].strip() == row["context"]]
         if len(matches) != 1:
-            return "line is gone"
+            return False
         number = matches[0]
         row["line"] = str(number + 1)
     text[number] = text[number].replace(row["old"], row["new"])
     with open(target, "w") as handle:
         handle.writelines(text)
+    return True
+
+
+def read_proofs():
+    """Rows shown equivalent, each with the equivalence config of its file."""
+    proofs = {}
+    with open(PROOFS) as handle:
+        for line in handle:
+            if line.strip() and not line.startswith("#"):
+                key, config = line.split()
+                proofs[key] = config
+    return proofs
+
+
+def prove(row, config):
+    """Prove the mutated file equal to the design; anything but a pass fails."""
+    work = os.path.join(ROOT, "build", "mutants", "equiv", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    gate = os.path.join(work, os.path.basename(row["file"]))
+    shutil.copy(os.path.join(ROOT, row["file"]), gate)
+    if not apply(row, gate):
+        print("mutants: %s proof: line is gone" % row["id"])
+        return False
+    with open(os.path.join(ROOT, "dv", "mutants", "equiv", config)) as handle:
+        text = handle.read().replace("@ROOT@", ROOT).replace("@GATE@", gate)
+    job = os.path.join(work, row["id"] + ".eqy")
+    with open(job, "w") as handle:
+        handle.write(text)
+    print("mutants: %s proving equivalence with %s" % (row["id"], config))
+    log = os.path.join(work, "eqy.log")
+    try:
+        with open(log, "w") as handle:
+            code = subprocess.run(["eqy", "-f", "-j", "2", job], cwd=work, stdout=handle,
+                                  stderr=subprocess.STDOUT, timeout=900).returncode
+    except (OSError, subprocess.TimeoutExpired) as error:
+        print("mutants: %s proof did not finish: %s" % (row["id"], error))
+        return False
+    with open(log) as handle:
+        output = handle.read()
+    passed = code == 0 and "DONE (PASS" in output
+    print("mutants: %s proof %s, see %s" % (row["id"], "passed" if passed else "failed", log))
+    return passed
+
+
+def run_one(row, sim_run, sim_elab, tests):
+    """Apply one row to its own copy of the tree and run its test there."""
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
+                        ignore=shutil.ignore_patterns("mutants"))
+    if not apply(row, os.path.join(work, row["file"])):
+        return "line is gone"
     name, flist, top, seed = tests[row["test"]][:4]
     plus = tests[row["test"]][5:]
     flist = flist.replace("${MR_ROOT}", work)
@@ -249,17 +298,40 @@ def run(selected_units, sim_run, sim_elab, tests_list):
     if len(waivers) > 2:
         print("mutants: %d waivers, at most 2 are allowed" % len(waivers))
         return False
+    proofs = read_proofs()
     for index, row in enumerate(chosen):
+        if verdicts[index] == "survived" and row["id"] in proofs:
+            if prove(row, proofs[row["id"]]):
+                verdicts[index] = "equivalent"
+                row["result"] = "survived, proved equivalent"
+            else:
+                row["result"] = "survived, proof failed"
         if verdicts[index] == "survived" and row["id"] in waivers:
             verdicts[index] = "waived"
             row["result"] = "survived, waived"
             print("mutants: %s waived: %s" % (row["id"], waivers[row["id"]]))
     write_table(rows)
     count = {v: verdicts.count(v) for v in set(verdicts)}
-    print("mutants: %d killed, %d survived, %d other" % (
-        count.get("killed", 0), count.get("survived", 0),
-        len(verdicts) - count.get("killed", 0) - count.get("survived", 0)))
-    return all(v in ("killed", "waived") for v in verdicts) and len(verdicts) > 0
+    known = ("killed", "equivalent", "waived", "survived")
+    print("mutants: %d killed, %d proved equivalent, %d waived, %d survived, %d other" % (
+        count.get("killed", 0), count.get("equivalent", 0), count.get("waived", 0),
+        count.get("survived", 0), len(verdicts) - sum(count.get(v, 0) for v in known)))
+    return all(v in ("killed", "equivalent", "waived") for v in verdicts) and len(verdicts) > 0
+
+
+def equiv(ids):
+    """Run the equivalence proofs of the listed rows alone."""
+    proofs = read_proofs()
+    rows = {r["id"]: r for r in read_table()}
+    chosen = ids or sorted(proofs)
+    passed = True
+    for key in chosen:
+        if key not in proofs or key not in rows:
+            print("mutants: %s has no equivalence proof" % key)
+            passed = False
+        elif not prove(rows[key], proofs[key]):
+            passed = False
+    return passed and len(chosen) > 0
 
 
 if __name__ == "__main__":
@@ -269,3 +341,6 @@ if __name__ == "__main__":
     elif sys.argv[1] == "run":
         units = sys.argv[5].split(",") if len(sys.argv) > 5 and sys.argv[5] else []
         sys.exit(0 if run(units, sys.argv[2], sys.argv[3], sys.argv[4]) else 1)
+    elif sys.argv[1] == "equiv":
+        ids = sys.argv[2].split(",") if len(sys.argv) > 2 and sys.argv[2] else []
+        sys.exit(0 if equiv(ids) else 1)
