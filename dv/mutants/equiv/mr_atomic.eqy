@@ -15,24 +15,16 @@ read_verilog -sv -lib @ROOT@/rtl/mr_ram_1r1w.v
 prep -flatten -top mr_atomic
 memory_map
 
-# Match ports, registers and the cache's pins alone, so that each partition is
-# the logic between registers. The queue is flattened because its ready input
-# is the issue strobe, which must stay inside the partitions.
+# Leave the free context, its flag and the issue strobe unmatched, so that
+# they stay inside one partition, where issue implies a free context. The
+# queue is flattened because issue is its ready input. The strobe bits are
+# copies of one bit, whose aliases the two designs name differently.
 [match *]
-nodefault
-gold-match clk
-gold-match rst
-gold-match s_atom_*
-gold-match m_rd_*
-gold-match m_wr_*
-gold-match cache_rd_*
-gold-match frame_busy
-gold-match atomic_idle
-gold-match cnt_mem_error
-gold-match *_reg*
-gold-match u_queue.*
-gold-match cache_rd_data
-gold-match u_*
+gold-nomatch free_ctx
+gold-nomatch free_any
+gold-nomatch issue
+gold-nomatch u_queue.m_ready
+gold-nomatch w_strb
 
 [strategy sat]
 use sat

@@ -15,6 +15,11 @@ read_verilog -sv -lib @ROOT@/rtl/mr_fifo.v
 prep -top mr_rx_deliver
 memory_map
 
+# Prove all matched nets in one partition. Every matched net is still a cut,
+# so the check stays between registers without a start per bit.
+[collect *]
+group *
+
 [strategy sat]
 use sat
 depth 1
