@@ -29,6 +29,8 @@ module mr_commit_cov (
   cover property (@(posedge clk) disable iff (rst) cqe_valid && cqe_status == MR_ST_OVER_MTU);
   c_status_peer_down :
   cover property (@(posedge clk) disable iff (rst) cqe_valid && cqe_status == MR_ST_PEER_DOWN);
+  c_status_retry_exceeded :
+  cover property (@(posedge clk) disable iff (rst) cqe_valid && cqe_status == MR_ST_RETRY_EXCEEDED);
 
   // Head done but the CQ is full
   c_cq_full_stall :
