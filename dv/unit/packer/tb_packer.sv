@@ -340,6 +340,7 @@ module tb_packer;
   int retx_focus = -1;
   bit retx_next_drop = 0;
   int retx_cur = -1;
+  int retx_gone = -1;
   bit retx_cur_drop = 0;
   bit cur_retx = 0;
   int retx_asked = 0;
@@ -755,6 +756,14 @@ module tb_packer;
         s_retx_valid <= 1'b0;
       end else if (!s_retx_valid && retx_queue.size() > 0 && retx_queue[0] < 0) begin
         void'(retx_queue.pop_front());
+      end else if (!s_retx_valid && retx_queue.size() > 0 && !peer_up[frames[retx_queue[0]].peer])
+      begin
+        // Send nothing again to a peer that is down; reliability completes its frame
+        retx_gone = retx_queue.pop_front();
+        if (frames[retx_gone].hold) begin
+          frames[retx_gone].hold = 0;
+          retire_frame(retx_gone);
+        end
       end else if (!s_retx_valid && retx_queue.size() > 0 && $urandom_range(0, 3) == 0) begin
         retx_next = retx_queue.pop_front();
         retx_next_drop = 0;
