@@ -32,6 +32,14 @@ Outstanding payload reads a port  64                   256
 Response credit (records a peer)  32                   16
 ================================  ===================  ====================
 
+``mr_engine_small`` has one parameter, ``OPEN_PSN`` (24 bits, default 0).
+Every session opens at this PSN in both directions: the first REQ frame to a
+peer after it goes UP carries PSN OPEN_PSN, and the receive window of a source
+opens there, so the first ACK PSN that the engine sends to it is OPEN_PSN. The
+same value must be used at both ends. It is 0 in the shipped build. The
+testbench sets it just below 2\ :sup:`24` so that a short test crosses the
+PSN wrap.
+
 Only the small build is available in this release. The large build's second
 lane is described here so that its register and frame formats are fixed, but
 ``mr_engine_large`` is not delivered yet.
@@ -503,8 +511,8 @@ never holds records of two fence epochs, and never more GET and atomic records
 than the destination's remaining response credit. PUT payload is read from
 LADDR as the frame forms. A frame is sent only when all its data is present.
 
-REQ frames take consecutive PSNs per destination, starting at 0 when the peer
-goes UP, modulo 2\ :sup:`24`. They leave in PSN order. A destination has at
+REQ frames take consecutive PSNs per destination, starting at OPEN_PSN when
+the peer goes UP, modulo 2\ :sup:`24`. They leave in PSN order. A destination has at
 most 256 frames from its oldest unretired PSN to the last PSN sent, counting
 retired frames above the oldest unretired one, so a new PSN never reuses the
 descriptor of an unretired frame and always falls in the peer's receive

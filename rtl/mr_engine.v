@@ -7,7 +7,8 @@ module mr_engine #(
     parameter integer RD_TAGS = 64,
     parameter integer RESP_CREDIT = 32,
     parameter integer PAYLOAD_BYTES = 16384,
-    parameter integer RX_BUF_BYTES = 16384
+    parameter integer RX_BUF_BYTES = 16384,
+    parameter [23:0] OPEN_PSN = 24'd0
 ) (
     input wire clk,
     input wire rst,
@@ -32,82 +33,82 @@ module mr_engine #(
     input  wire        s_axil_rready,
 
     // AXI4 masters, port k in field k
-    output wire [        NUM_PORTS*10-1:0] m_axi_awid,
-    output wire [        NUM_PORTS*64-1:0] m_axi_awaddr,
-    output wire [         NUM_PORTS*8-1:0] m_axi_awlen,
-    output wire [         NUM_PORTS*3-1:0] m_axi_awsize,
-    output wire [         NUM_PORTS*2-1:0] m_axi_awburst,
-    output wire [           NUM_PORTS-1:0] m_axi_awvalid,
-    input  wire [           NUM_PORTS-1:0] m_axi_awready,
-    output wire [    NUM_PORTS*DATA_W-1:0] m_axi_wdata,
+    output wire [      NUM_PORTS*10-1:0] m_axi_awid,
+    output wire [      NUM_PORTS*64-1:0] m_axi_awaddr,
+    output wire [       NUM_PORTS*8-1:0] m_axi_awlen,
+    output wire [       NUM_PORTS*3-1:0] m_axi_awsize,
+    output wire [       NUM_PORTS*2-1:0] m_axi_awburst,
+    output wire [         NUM_PORTS-1:0] m_axi_awvalid,
+    input  wire [         NUM_PORTS-1:0] m_axi_awready,
+    output wire [  NUM_PORTS*DATA_W-1:0] m_axi_wdata,
     output wire [NUM_PORTS*DATA_W/8-1:0] m_axi_wstrb,
-    output wire [           NUM_PORTS-1:0] m_axi_wlast,
-    output wire [           NUM_PORTS-1:0] m_axi_wvalid,
-    input  wire [           NUM_PORTS-1:0] m_axi_wready,
-    input  wire [        NUM_PORTS*10-1:0] m_axi_bid,
-    input  wire [         NUM_PORTS*2-1:0] m_axi_bresp,
-    input  wire [           NUM_PORTS-1:0] m_axi_bvalid,
-    output wire [           NUM_PORTS-1:0] m_axi_bready,
-    output wire [        NUM_PORTS*10-1:0] m_axi_arid,
-    output wire [        NUM_PORTS*64-1:0] m_axi_araddr,
-    output wire [         NUM_PORTS*8-1:0] m_axi_arlen,
-    output wire [         NUM_PORTS*3-1:0] m_axi_arsize,
-    output wire [         NUM_PORTS*2-1:0] m_axi_arburst,
-    output wire [           NUM_PORTS-1:0] m_axi_arvalid,
-    input  wire [           NUM_PORTS-1:0] m_axi_arready,
-    input  wire [        NUM_PORTS*10-1:0] m_axi_rid,
-    input  wire [    NUM_PORTS*DATA_W-1:0] m_axi_rdata,
-    input  wire [         NUM_PORTS*2-1:0] m_axi_rresp,
-    input  wire [           NUM_PORTS-1:0] m_axi_rlast,
-    input  wire [           NUM_PORTS-1:0] m_axi_rvalid,
-    output wire [           NUM_PORTS-1:0] m_axi_rready,
+    output wire [         NUM_PORTS-1:0] m_axi_wlast,
+    output wire [         NUM_PORTS-1:0] m_axi_wvalid,
+    input  wire [         NUM_PORTS-1:0] m_axi_wready,
+    input  wire [      NUM_PORTS*10-1:0] m_axi_bid,
+    input  wire [       NUM_PORTS*2-1:0] m_axi_bresp,
+    input  wire [         NUM_PORTS-1:0] m_axi_bvalid,
+    output wire [         NUM_PORTS-1:0] m_axi_bready,
+    output wire [      NUM_PORTS*10-1:0] m_axi_arid,
+    output wire [      NUM_PORTS*64-1:0] m_axi_araddr,
+    output wire [       NUM_PORTS*8-1:0] m_axi_arlen,
+    output wire [       NUM_PORTS*3-1:0] m_axi_arsize,
+    output wire [       NUM_PORTS*2-1:0] m_axi_arburst,
+    output wire [         NUM_PORTS-1:0] m_axi_arvalid,
+    input  wire [         NUM_PORTS-1:0] m_axi_arready,
+    input  wire [      NUM_PORTS*10-1:0] m_axi_rid,
+    input  wire [  NUM_PORTS*DATA_W-1:0] m_axi_rdata,
+    input  wire [       NUM_PORTS*2-1:0] m_axi_rresp,
+    input  wire [         NUM_PORTS-1:0] m_axi_rlast,
+    input  wire [         NUM_PORTS-1:0] m_axi_rvalid,
+    output wire [         NUM_PORTS-1:0] m_axi_rready,
 
     // MAC streams, port k in field k
-    output wire [    NUM_PORTS*DATA_W-1:0] m_axis_tx_tdata,
+    output wire [  NUM_PORTS*DATA_W-1:0] m_axis_tx_tdata,
     output wire [NUM_PORTS*DATA_W/8-1:0] m_axis_tx_tkeep,
-    output wire [           NUM_PORTS-1:0] m_axis_tx_tvalid,
-    input  wire [           NUM_PORTS-1:0] m_axis_tx_tready,
-    output wire [           NUM_PORTS-1:0] m_axis_tx_tlast,
-    input  wire [    NUM_PORTS*DATA_W-1:0] s_axis_rx_tdata,
+    output wire [         NUM_PORTS-1:0] m_axis_tx_tvalid,
+    input  wire [         NUM_PORTS-1:0] m_axis_tx_tready,
+    output wire [         NUM_PORTS-1:0] m_axis_tx_tlast,
+    input  wire [  NUM_PORTS*DATA_W-1:0] s_axis_rx_tdata,
     input  wire [NUM_PORTS*DATA_W/8-1:0] s_axis_rx_tkeep,
-    input  wire [           NUM_PORTS-1:0] s_axis_rx_tvalid,
-    output wire [           NUM_PORTS-1:0] s_axis_rx_tready,
-    input  wire [           NUM_PORTS-1:0] s_axis_rx_tlast,
-    input  wire [           NUM_PORTS-1:0] s_axis_rx_tuser,
+    input  wire [         NUM_PORTS-1:0] s_axis_rx_tvalid,
+    output wire [         NUM_PORTS-1:0] s_axis_rx_tready,
+    input  wire [         NUM_PORTS-1:0] s_axis_rx_tlast,
+    input  wire [         NUM_PORTS-1:0] s_axis_rx_tuser,
 
     output wire irq
 );
-`include "mr_defs.vh"
+  `include "mr_defs.vh"
 
   // Configuration
-  wire        cfg_enable;
-  wire [ 7:0] cfg_node_id;
-  wire [47:0] cfg_mac;
-  wire [31:0] cfg_ip;
-  wire [15:0] cfg_udp_port;
-  wire [12:0] cfg_mtu;
-  wire [15:0] cfg_hold;
-  wire [15:0] cfg_drr_quantum;
-  wire [23:0] cfg_rto;
-  wire [ 3:0] cfg_retry_limit;
-  wire [ 8:0] cfg_credit_max;
-  wire [15:0] cfg_credit_period;
-  wire [15:0] cfg_rx_throttle;
-  wire [15:0] cfg_irq_count;
-  wire [15:0] cfg_irq_time;
-  wire [63:0] cfg_sq_base;
-  wire [ 3:0] cfg_sq_size_log2;
-  wire [63:0] cfg_cq_base;
-  wire [ 3:0] cfg_cq_size_log2;
-  wire [15:0] sq_tail;
-  wire [15:0] cq_head;
-  wire        sq_ring_reset;
-  wire        cq_ring_reset;
-  wire [15:0] sq_head;
-  wire [15:0] cq_tail;
-  wire        engine_idle;
-  wire        irq_event;
-  wire [31:0] cnt_inc;
+  wire                   cfg_enable;
+  wire [            7:0] cfg_node_id;
+  wire [           47:0] cfg_mac;
+  wire [           31:0] cfg_ip;
+  wire [           15:0] cfg_udp_port;
+  wire [           12:0] cfg_mtu;
+  wire [           15:0] cfg_hold;
+  wire [           15:0] cfg_drr_quantum;
+  wire [           23:0] cfg_rto;
+  wire [            3:0] cfg_retry_limit;
+  wire [            8:0] cfg_credit_max;
+  wire [           15:0] cfg_credit_period;
+  wire [           15:0] cfg_rx_throttle;
+  wire [           15:0] cfg_irq_count;
+  wire [           15:0] cfg_irq_time;
+  wire [           63:0] cfg_sq_base;
+  wire [            3:0] cfg_sq_size_log2;
+  wire [           63:0] cfg_cq_base;
+  wire [            3:0] cfg_cq_size_log2;
+  wire [           15:0] sq_tail;
+  wire [           15:0] cq_head;
+  wire                   sq_ring_reset;
+  wire                   cq_ring_reset;
+  wire [           15:0] sq_head;
+  wire [           15:0] cq_tail;
+  wire                   engine_idle;
+  wire                   irq_event;
+  wire [           31:0] cnt_inc;
 
   // Peer table
   wire [  NUM_PEERS-1:0] peer_up;
@@ -125,11 +126,11 @@ module mr_engine #(
   wire [           31:0] peer_addr_ip;
 
   // Key table, read by the checks of a later release
-  wire [   16-1:0] key_valid;
-  wire [16*12-1:0] key_tag;
-  wire [ 16*5-1:0] key_rights;
-  wire [16*64-1:0] key_base;
-  wire [16*32-1:0] key_length;
+  wire [         16-1:0] key_valid;
+  wire [      16*12-1:0] key_tag;
+  wire [       16*5-1:0] key_rights;
+  wire [      16*64-1:0] key_base;
+  wire [      16*32-1:0] key_length;
 
   mr_regs #(
       .NUM_PORTS(NUM_PORTS),
@@ -369,11 +370,11 @@ module mr_engine #(
   // Commit
   wire                done_valid;
   wire                done_ready;
-  wire [SLOT_W-1:0]   done_slot;
-  wire [       7:0]   done_status;
+  wire [  SLOT_W-1:0] done_slot;
+  wire [         7:0] done_status;
   wire                result_valid;
-  wire [       4:0]   result_index;
-  wire [      63:0]   result_value;
+  wire [         4:0] result_index;
+  wire [        63:0] result_value;
   wire                cqe_awvalid;
   wire                cqe_awready;
   wire [        63:0] cqe_awaddr;
@@ -462,7 +463,8 @@ module mr_engine #(
           .RD_TAGS(RD_TAGS),
           .RESP_CREDIT(RESP_CREDIT),
           .PAYLOAD_BYTES(PAYLOAD_BYTES),
-          .RX_BUF_BYTES(RX_BUF_BYTES)
+          .RX_BUF_BYTES(RX_BUF_BYTES),
+          .OPEN_PSN(OPEN_PSN)
       ) u_lane (
           .clk(clk),
           .rst(rst),

@@ -1,5 +1,7 @@
 // Small build: one 200GbE port at 512 bits
-module mr_engine_small (
+module mr_engine_small #(
+    parameter [23:0] OPEN_PSN = 24'd0
+) (
     input wire clk,
     input wire rst,
 
@@ -74,7 +76,8 @@ module mr_engine_small (
       .RD_TAGS(64),
       .RESP_CREDIT(32),
       .PAYLOAD_BYTES(16384),
-      .RX_BUF_BYTES(16384)
+      .RX_BUF_BYTES(16384),
+      .OPEN_PSN(OPEN_PSN)
   ) u_engine (
       .clk(clk),
       .rst(rst),

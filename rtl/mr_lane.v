@@ -8,7 +8,8 @@ module mr_lane #(
     parameter integer RD_TAGS = 64,
     parameter integer RESP_CREDIT = 32,
     parameter integer PAYLOAD_BYTES = 16384,
-    parameter integer RX_BUF_BYTES = 16384
+    parameter integer RX_BUF_BYTES = 16384,
+    parameter [23:0] OPEN_PSN = 24'd0
 ) (
     input wire clk,
     input wire rst,
@@ -154,19 +155,19 @@ module mr_lane #(
     output wire        lane_idle,
     output wire [31:0] cnt_inc
 );
-`include "mr_defs.vh"
+  `include "mr_defs.vh"
 
   // WQE image copy of this lane
-  wire                img0_valid;
-  wire                img0_ready;
-  wire [  SLOT_W-1:0] img0_slot;
-  wire                img0_rvalid;
-  wire [      1023:0] img0_rdata;
-  wire                img1_valid;
-  wire                img1_ready;
-  wire [  SLOT_W-1:0] img1_slot;
-  wire                img1_rvalid;
-  wire [       255:0] img1_rdata;
+  wire              img0_valid;
+  wire              img0_ready;
+  wire [SLOT_W-1:0] img0_slot;
+  wire              img0_rvalid;
+  wire [    1023:0] img0_rdata;
+  wire              img1_valid;
+  wire              img1_ready;
+  wire [SLOT_W-1:0] img1_slot;
+  wire              img1_rvalid;
+  wire [     255:0] img1_rdata;
 
   mr_wqe_store #(
       .DATA_W(DATA_W),
@@ -248,57 +249,57 @@ module mr_lane #(
   assign s_cqe_bresp = wr_bresp;
 
   // Packer to reliability
-  wire              resp_held;
-  wire              frm_valid;
-  wire              frm_ready;
-  wire [       7:0] frm_peer;
-  wire [SLOT_W-1:0] frm_head_slot;
-  wire [       6:0] frm_count;
-  wire [       6:0] frm_resp_records;
-  wire [       1:0] frm_epoch;
-  wire              frm_flush;
-  wire [      23:0] frm_psn;
+  wire                 resp_held;
+  wire                 frm_valid;
+  wire                 frm_ready;
+  wire [          7:0] frm_peer;
+  wire [   SLOT_W-1:0] frm_head_slot;
+  wire [          6:0] frm_count;
+  wire [          6:0] frm_resp_records;
+  wire [          1:0] frm_epoch;
+  wire                 frm_flush;
+  wire [         23:0] frm_psn;
   wire [NUM_PEERS-1:0] rel_window_open;
-  wire              credit_ret_valid;
-  wire [       7:0] credit_ret_peer;
-  wire [       6:0] credit_ret_records;
-  wire              walk_req_valid;
-  wire              walk_req_ready;
-  wire [SLOT_W-1:0] walk_req_slot;
-  wire [       6:0] walk_req_count;
-  wire              walk_valid;
-  wire              walk_ready;
-  wire [SLOT_W-1:0] walk_slot;
-  wire              walk_last;
+  wire                 credit_ret_valid;
+  wire [          7:0] credit_ret_peer;
+  wire [          6:0] credit_ret_records;
+  wire                 walk_req_valid;
+  wire                 walk_req_ready;
+  wire [   SLOT_W-1:0] walk_req_slot;
+  wire [          6:0] walk_req_count;
+  wire                 walk_valid;
+  wire                 walk_ready;
+  wire [   SLOT_W-1:0] walk_slot;
+  wire                 walk_last;
 
   // Packer to TX arbiter
-  wire              req_frame_valid;
-  wire              req_frame_ready;
-  wire [       7:0] req_frame_peer;
-  wire [      23:0] req_frame_psn;
-  wire [       6:0] req_frame_records;
-  wire [      12:0] req_frame_bytes;
-  wire              req_frame_retx;
+  wire                 req_frame_valid;
+  wire                 req_frame_ready;
+  wire [          7:0] req_frame_peer;
+  wire [         23:0] req_frame_psn;
+  wire [          6:0] req_frame_records;
+  wire [         12:0] req_frame_bytes;
+  wire                 req_frame_retx;
 
   // Retransmissions and sent frames
-  wire              retx_valid;
-  wire              retx_ready;
-  wire [       7:0] retx_peer;
-  wire [      23:0] retx_psn;
-  wire [SLOT_W-1:0] retx_head_slot;
-  wire [       6:0] retx_count;
-  wire              sent_valid;
-  wire [       7:0] sent_peer;
-  wire [      23:0] sent_psn;
-  wire              sent_retx;
-  wire              req_body_valid;
-  wire              req_body_ready;
-  wire [DATA_W-1:0] req_body_data;
-  wire              req_body_last;
+  wire                 retx_valid;
+  wire                 retx_ready;
+  wire [          7:0] retx_peer;
+  wire [         23:0] retx_psn;
+  wire [   SLOT_W-1:0] retx_head_slot;
+  wire [          6:0] retx_count;
+  wire                 sent_valid;
+  wire [          7:0] sent_peer;
+  wire [         23:0] sent_psn;
+  wire                 sent_retx;
+  wire                 req_body_valid;
+  wire                 req_body_ready;
+  wire [   DATA_W-1:0] req_body_data;
+  wire                 req_body_last;
 
   wire [NUM_PEERS-1:0] peer_tx_busy;
-  wire packer_idle;
-  wire packer_mem_error;
+  wire                 packer_idle;
+  wire                 packer_mem_error;
 
   mr_packer #(
       .DATA_W(DATA_W),
@@ -393,26 +394,26 @@ module mr_lane #(
   );
 
   // Parser to reliability and receive window
-  wire        cls_valid;
-  wire        cls_ready;
-  wire [ 7:0] cls_src;
-  wire [23:0] cls_psn;
-  wire        cls_rvalid;
-  wire [ 1:0] cls_result;
-  wire        rchk_valid;
-  wire        rchk_ready;
-  wire [ 7:0] rchk_peer;
-  wire [23:0] rchk_psn;
-  wire        rchk_rvalid;
-  wire        rchk_ok;
-  wire        ack_valid;
-  wire        ack_ready;
-  wire [ 7:0] ack_peer;
-  wire [23:0] ack_psn;
-  wire [63:0] ack_sack;
-  wire        ack_throttle;
-  wire [ 7:0] ack_nak;
-  wire [23:0] ack_nak_psn;
+  wire              cls_valid;
+  wire              cls_ready;
+  wire [       7:0] cls_src;
+  wire [      23:0] cls_psn;
+  wire              cls_rvalid;
+  wire [       1:0] cls_result;
+  wire              rchk_valid;
+  wire              rchk_ready;
+  wire [       7:0] rchk_peer;
+  wire [      23:0] rchk_psn;
+  wire              rchk_rvalid;
+  wire              rchk_ok;
+  wire              ack_valid;
+  wire              ack_ready;
+  wire [       7:0] ack_peer;
+  wire [      23:0] ack_psn;
+  wire [      63:0] ack_sack;
+  wire              ack_throttle;
+  wire [       7:0] ack_nak;
+  wire [      23:0] ack_nak_psn;
 
   // Parser to responder and landing
   wire              rxq_valid;
@@ -437,9 +438,9 @@ module mr_lane #(
   wire [DATA_W-1:0] rxp_body_data;
   wire              rxp_body_last;
 
-  wire        throttle;
-  wire        rx_idle;
-  wire [31:0] rx_cnt_inc;
+  wire              throttle;
+  wire              rx_idle;
+  wire [      31:0] rx_cnt_inc;
 
   mr_rx_parser #(
       .DATA_W(DATA_W),
@@ -523,7 +524,8 @@ module mr_lane #(
   wire [          7:0] ack_send_peer;
 
   mr_rx_window #(
-      .NUM_PEERS(NUM_PEERS)
+      .NUM_PEERS(NUM_PEERS),
+      .OPEN_PSN (OPEN_PSN)
   ) u_rx_window (
       .clk(clk),
       .rst(rst),
@@ -707,20 +709,20 @@ module mr_lane #(
   );
 
   // RESP builder
-  wire              resp_frame_valid;
-  wire              resp_frame_ready;
-  wire [       7:0] resp_frame_peer;
-  wire [      23:0] resp_frame_psn;
-  wire [       6:0] resp_frame_records;
-  wire [      12:0] resp_frame_bytes;
-  wire              resp_body_valid;
-  wire              resp_body_ready;
-  wire [DATA_W-1:0] resp_body_data;
-  wire              resp_body_last;
+  wire                 resp_frame_valid;
+  wire                 resp_frame_ready;
+  wire [          7:0] resp_frame_peer;
+  wire [         23:0] resp_frame_psn;
+  wire [          6:0] resp_frame_records;
+  wire [         12:0] resp_frame_bytes;
+  wire                 resp_body_valid;
+  wire                 resp_body_ready;
+  wire [   DATA_W-1:0] resp_body_data;
+  wire                 resp_body_last;
   wire [NUM_PEERS-1:0] peer_resp_busy;
-  wire              resp_idle;
-  wire              resp_dup_no_space;
-  wire              resp_mem_error;
+  wire                 resp_idle;
+  wire                 resp_dup_no_space;
+  wire                 resp_mem_error;
 
   mr_resp_build #(
       .DATA_W(DATA_W),
@@ -794,7 +796,8 @@ module mr_lane #(
 
   mr_reliability #(
       .NUM_PEERS(NUM_PEERS),
-      .SLOT_W(SLOT_W)
+      .SLOT_W(SLOT_W),
+      .OPEN_PSN(OPEN_PSN)
   ) u_reliability (
       .clk(clk),
       .rst(rst),

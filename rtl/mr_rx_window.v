@@ -1,6 +1,7 @@
 // Per-source receive window
 module mr_rx_window #(
-    parameter integer NUM_PEERS = 32
+    parameter integer NUM_PEERS = 32,
+    parameter [23:0] OPEN_PSN = 24'd0
 ) (
     input wire clk,
     input wire rst,
@@ -241,7 +242,7 @@ module mr_rx_window #(
     end
 
     if (peer_open_valid) begin
-      ack_psn_next[open_src*MR_PSN_W+:MR_PSN_W] = {MR_PSN_W{1'b0}};
+      ack_psn_next[open_src*MR_PSN_W+:MR_PSN_W] = OPEN_PSN;
       rcv_next[open_src*WIN+:WIN] = {WIN{1'b0}};
       cpl_next[open_src*WIN+:WIN] = {WIN{1'b0}};
       busy_next[open_src*BUSY_W+:BUSY_W] = {BUSY_W{1'b0}};
@@ -251,7 +252,7 @@ module mr_rx_window #(
 
   always @(posedge clk) begin
     if (rst) begin
-      ack_psn_reg <= {(NUM_PEERS * MR_PSN_W) {1'b0}};
+      ack_psn_reg <= {NUM_PEERS{OPEN_PSN}};
       rcv_reg <= {(NUM_PEERS * WIN) {1'b0}};
       cpl_reg <= {(NUM_PEERS * WIN) {1'b0}};
       busy_reg <= {(NUM_PEERS * BUSY_W) {1'b0}};
@@ -282,13 +283,13 @@ module mr_rx_window #(
     if (adv_r_valid_reg) unsettled[adv_r_src_reg] = 1'b1;
     if (adv_w_valid_reg) unsettled[adv_w_src_reg] = 1'b1;
     if (cmp_valid) unsettled[cmp_idx_src] = 1'b1;
-    release_mask = want_reg & ~unsettled;
+    release_mask  = want_reg & ~unsettled;
     release_valid = 1'b0;
-    release_src = {SRC_W{1'b0}};
+    release_src   = {SRC_W{1'b0}};
     for (r = NUM_PEERS - 1; r >= 0; r = r - 1) begin
       if (release_mask[r]) begin
         release_valid = 1'b1;
-        release_src = r[SRC_W-1:0];
+        release_src   = r[SRC_W-1:0];
       end
     end
   end
@@ -299,7 +300,8 @@ module mr_rx_window #(
       ackreq_valid_reg <= 1'b0;
     end else begin
       if (release_valid) want_reg[release_src] <= 1'b0;
-      if (s_ackreq_valid && ({24'd0, s_ackreq_peer} < NUM_PEERS)) want_reg[s_ackreq_peer[SRC_W-1:0]] <= 1'b1;
+      if (s_ackreq_valid && ({24'd0, s_ackreq_peer} < NUM_PEERS))
+        want_reg[s_ackreq_peer[SRC_W-1:0]] <= 1'b1;
       if (peer_open_valid) want_reg[open_src] <= 1'b0;
       ackreq_valid_reg <= release_valid && !(peer_open_valid && open_src == release_src);
     end
@@ -307,7 +309,7 @@ module mr_rx_window #(
   end
 
   assign m_ackreq_valid = ackreq_valid_reg;
-  assign m_ackreq_peer = {{(8 - SRC_W) {1'b0}}, ackreq_src_reg};
+  assign m_ackreq_peer  = {{(8 - SRC_W) {1'b0}}, ackreq_src_reg};
 
   // Read the ACK state
   wire [ SRC_W-1:0] rd_src = ack_rd_peer[SRC_W-1:0];
