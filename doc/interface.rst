@@ -488,7 +488,9 @@ cause. A frame holds at most 64 records, so no frame exceeds 5,184 bytes.
 Every frame carries the ACK PSN and SACK bitmap of the sender's receive
 window for the destination, and the THROTTLE flag of the sender's RX buffer.
 While the destination stays open, the ACK PSN of a frame is never behind
-that of an earlier frame to it, modulo 2\ :sup:`24`.
+that of an earlier frame to it, modulo 2\ :sup:`24`. Once a peer goes UP,
+every frame that leaves for it, including one formed or queued earlier,
+carries the state of the new session's receive window.
 
 Operation
 ---------
@@ -678,6 +680,14 @@ come from, so the results on a word form one serialization. Atomics of one
 frame on the same word execute in record order. Atomics on different words
 execute in parallel. An atomic has executed when its write has its B
 response, or once its word is read for a CAS that writes nothing.
+
+The responder holds up to 8 atomics at once, executing or waiting. Each
+word maps to one of 64 locks, whose index is the XOR of the 6-bit groups of
+RADDR[63:3] (RADDR[8:3], RADDR[14:9] and so on, the last group padded with
+zeros). Atomics that map to one lock execute one at a time, in the order in
+which they reach the responder. An atomic that waits for its lock does not
+hold back later atomics that map to other locks, as long as fewer than 8
+atomics are held.
 
 Each executed atomic stores its original value and its atomic sequence
 number in the replay cache. The cache holds 32 entries per source, indexed
