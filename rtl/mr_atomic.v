@@ -70,7 +70,6 @@ module mr_atomic #(
   localparam integer WORD_SEL_W = BEAT_SHIFT - 3;
   localparam integer WORDS = DATA_W / 64;
   localparam integer CTXS = 1 << CTX_W;
-  localparam integer LOCKS = 1 << HASH_W;
   localparam integer FRAMES = 1 << TAG_W;
   localparam integer PEND_W = MR_REC_CNT_W;
   localparam integer CACHE_IDX_W = 5;
@@ -84,6 +83,8 @@ module mr_atomic #(
   localparam [2:0] CTX_WRITE = 3'd2;
   localparam [2:0] CTX_BRESP = 3'd3;
   localparam [2:0] CTX_DONE = 3'd4;
+  localparam [2:0] CTX_WAIT = 3'd5;
+  localparam [2:0] CTX_LOCKED = 3'd6;
 
   integer               i;
   integer               k;
@@ -191,55 +192,90 @@ module mr_atomic #(
   end
 
   // ------------------------------------------------------------------
-  // Lock table and issue
+  // Admission and locks
   // ------------------------------------------------------------------
-  reg  [LOCKS-1:0] lock_reg;
-  reg              ar_valid_reg;
-  // Issue only into an empty AR register, to keep the port's ready off the issue path
-  wire             ar_free = !ar_valid_reg;
-  wire             head_locked = lock_reg[head_hash];
+  // A context holds the lock of its hash from its grant until it finishes.
+  // Each context keeps a mask of the older contexts on its hash and is
+  // granted once the mask is empty, so grants follow arrival order without a
+  // lock table.
+  reg  [CTXS-1:0] ahead_reg         [0:CTXS-1];
+  reg  [CTXS-1:0] finish_hot;
+  reg  [CTXS-1:0] head_ahead;
+  reg  [CTXS-1:0] grant_hot;
+  reg  [CTXS-1:0] locked_hot;
 
-  assign issue = head_valid && !head_locked && free_any && ar_free;
+  wire            finish = done_any;
 
-  wire              finish = done_any;
-  wire [HASH_W-1:0] finish_hash = ctx_hash_reg[done_ctx];
-  // Decode by compare, so that an unknown hash of an idle stage stays harmless
-  reg  [ LOCKS-1:0] grant_hot;
-  reg  [ LOCKS-1:0] release_hot;
+  // Take the head into any free context, whatever its lock
+  assign issue = head_valid && free_any;
+  wire head_granted = (head_ahead == {CTXS{1'b0}});
 
   always @(*) begin
-    for (i = 0; i < LOCKS; i = i + 1) begin
-      grant_hot[i]   = issue && (head_hash == i[HASH_W-1:0]);
-      release_hot[i] = finish && (finish_hash == i[HASH_W-1:0]);
+    for (i = 0; i < CTXS; i = i + 1) begin
+      finish_hot[i] = finish && (done_ctx == i[CTX_W-1:0]);
+      head_ahead[i] = (ctx_state_reg[i] != CTX_FREE) && !finish_hot[i] &&
+          (ctx_hash_reg[i] == head_hash);
+      grant_hot[i] = (ctx_state_reg[i] == CTX_WAIT) && (ahead_reg[i] == {CTXS{1'b0}});
+      locked_hot[i] = (ctx_state_reg[i] == CTX_LOCKED);
     end
   end
 
+  // Drop finished contexts from every mask
   always @(posedge clk) begin
     if (rst) begin
-      lock_reg <= {LOCKS{1'b0}};
+      for (i = 0; i < CTXS; i = i + 1) ahead_reg[i] <= {CTXS{1'b0}};
     end else begin
-      lock_reg <= (lock_reg & ~release_hot) | grant_hot;
+      for (i = 0; i < CTXS; i = i + 1) begin
+        if (issue && (free_ctx == i[CTX_W-1:0])) ahead_reg[i] <= head_ahead;
+        else ahead_reg[i] <= ahead_reg[i] & ~finish_hot;
+      end
+    end
+  end
+
+  // Pick a locked context for the read, round robin
+  reg  [ CTXS-1:0] read_above_reg;
+  wire [ CTXS-1:0] read_masked = locked_hot & read_above_reg;
+  reg  [CTX_W-1:0] read_first_masked;
+  reg  [CTX_W-1:0] read_first_any;
+  reg  [ CTXS-1:0] read_above_next;
+
+  wire             read_any = (locked_hot != {CTXS{1'b0}});
+  wire [CTX_W-1:0] read_ctx = (read_masked != {CTXS{1'b0}}) ? read_first_masked : read_first_any;
+
+  always @(*) begin
+    read_first_masked = {CTX_W{1'b0}};
+    read_first_any = {CTX_W{1'b0}};
+    for (i = CTXS - 1; i >= 0; i = i - 1) begin
+      if (read_masked[i]) read_first_masked = i[CTX_W-1:0];
+      if (locked_hot[i]) read_first_any = i[CTX_W-1:0];
+    end
+    for (i = 0; i < CTXS; i = i + 1) read_above_next[i] = (i[CTX_W-1:0] > read_ctx);
+  end
+
+  // Start reads only from an empty AR register, to keep the port's ready off the pick
+  reg                  ar_valid_reg;
+  reg  [MR_ADDR_W-1:0] ar_addr_reg;
+  reg  [    CTX_W-1:0] ar_ctx_reg;
+  wire                 ar_free = !ar_valid_reg;
+  wire                 read_issue = read_any && ar_free;
+  wire [MR_ADDR_W-1:0] read_raddr = ctx_raddr_reg[read_ctx];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ar_valid_reg   <= 1'b0;
+      read_above_reg <= {CTXS{1'b0}};
+    end else begin
+      if (read_issue) ar_valid_reg <= 1'b1;
+      else if (m_rd_arready) ar_valid_reg <= 1'b0;
+      if (read_issue) read_above_reg <= read_above_next;
     end
   end
 
   // Read the beat holding the word
-  reg [MR_ADDR_W-1:0] ar_addr_reg;
-  reg [    CTX_W-1:0] ar_ctx_reg;
-
   always @(posedge clk) begin
-    if (rst) begin
-      ar_valid_reg <= 1'b0;
-    end else if (issue) begin
-      ar_valid_reg <= 1'b1;
-    end else if (m_rd_arready) begin
-      ar_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (issue) begin
-      ar_addr_reg <= {head_raddr[MR_ADDR_W-1:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}};
-      ar_ctx_reg  <= free_ctx;
+    if (read_issue) begin
+      ar_addr_reg <= {read_raddr[MR_ADDR_W-1:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}};
+      ar_ctx_reg  <= read_ctx;
     end
   end
 
@@ -371,7 +407,11 @@ module mr_atomic #(
     if (rst) begin
       for (i = 0; i < CTXS; i = i + 1) ctx_state_reg[i] <= CTX_FREE;
     end else begin
-      if (issue) ctx_state_reg[free_ctx] <= CTX_READ;
+      if (issue) ctx_state_reg[free_ctx] <= head_granted ? CTX_LOCKED : CTX_WAIT;
+      for (i = 0; i < CTXS; i = i + 1) begin
+        if (grant_hot[i]) ctx_state_reg[i] <= CTX_LOCKED;
+      end
+      if (read_issue) ctx_state_reg[read_ctx] <= CTX_READ;
       if (c2_valid_reg) ctx_state_reg[c2_ctx_reg] <= c2_write ? CTX_WRITE : CTX_DONE;
       if (write_issue) ctx_state_reg[write_ctx] <= CTX_BRESP;
       if (b_take) ctx_state_reg[b_ctx] <= CTX_DONE;
@@ -454,7 +494,7 @@ module mr_atomic #(
     end
   endgenerate
 
-  // Idle when nothing is queued, executing or on the bus
+  // Idle when nothing is queued, waiting, executing or on the bus
   reg ctx_all_free;
   always @(*) begin
     ctx_all_free = 1'b1;
@@ -468,6 +508,6 @@ module mr_atomic #(
 
   // Fields this unit does not use
   wire unused_ok = &{1'b0, queue_count, m_rd_rlast, m_rd_rid[7:CTX_W], m_wr_bid[7:CTX_W],
-      r_shifted[DATA_W-1:64], write_raddr[2:0], s_atom_src[7:PEER_W], 1'b0};
+      r_shifted[DATA_W-1:64], write_raddr[2:0], read_raddr[BEAT_SHIFT-1:0], s_atom_src[7:PEER_W], 1'b0};
 
 endmodule

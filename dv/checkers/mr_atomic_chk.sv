@@ -7,7 +7,10 @@ module mr_atomic_chk #(
 ) (
     input logic                    clk,
     input logic                    rst,
+    input logic                    head_valid,
     input logic                    issue,
+    input logic                    head_granted,
+    input logic [  (1<<CTX_W)-1:0] grant_hot,
     input logic [       CTX_W-1:0] free_ctx,
     input logic [      HASH_W-1:0] head_hash,
     input logic                    head_cas,
@@ -44,7 +47,10 @@ module mr_atomic_chk #(
 
   // Own record of every context, kept from the issue and the bus
   logic [CTXS-1:0] busy;
+  logic [CTXS-1:0] holds;
   logic [HASH_W-1:0] hash[CTXS];
+  longint stamp[CTXS];
+  longint arrivals;
   logic [63:0] raddr[CTXS];
   logic cas[CTXS];
   logic [63:0] operand_a[CTXS];
@@ -76,6 +82,8 @@ module mr_atomic_chk #(
   logic w_match;
   logic finish_ok;
   logic issue_hash_free;
+  logic [CTXS-1:0] grant_oldest;
+  logic lock_clash;
 
   logic [CTX_W-1:0] w_ctx;
   logic w_known;
@@ -90,17 +98,43 @@ module mr_atomic_chk #(
     finish_ok = busy[done_ctx] && reads[done_ctx] == 1 && beats[done_ctx] == 1 &&
         aws[done_ctx] == ws[done_ctx] && bs[done_ctx] == aws[done_ctx] &&
         aws[done_ctx] == ((!cas[done_ctx] || old[done_ctx] == operand_a[done_ctx]) ? 1 : 0);
+    // A head granted at once finds no other atomic of its hash, save one leaving
     issue_hash_free = 1'b1;
-    for (int c = 0; c < CTXS; c++) if (busy[c] && hash[c] == head_hash) issue_hash_free = 1'b0;
+    for (int c = 0; c < CTXS; c++) begin
+      if (busy[c] && hash[c] == head_hash && !(finish && done_ctx == CTX_W'(c)))
+        issue_hash_free = 1'b0;
+    end
+
+    // A waiter is granted only when every other atomic of its hash is a younger waiter
+    for (int c = 0; c < CTXS; c++) begin
+      grant_oldest[c] = busy[c] && !holds[c];
+      for (int d = 0; d < CTXS; d++) begin
+        if (d != c && busy[d] && hash[d] == hash[c] && (holds[d] || stamp[d] < stamp[c]))
+          grant_oldest[c] = 1'b0;
+      end
+    end
+
+    // No two holders of one hash
+    lock_clash = 1'b0;
+    for (int c = 0; c < CTXS; c++) begin
+      for (int d = c + 1; d < CTXS; d++) begin
+        if (holds[c] && holds[d] && hash[c] == hash[d]) lock_clash = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       busy <= '0;
+      holds <= '0;
+      arrivals <= 0;
       w_order.delete();
     end else begin
       if (issue) begin
         busy[free_ctx] <= 1'b1;
+        holds[free_ctx] <= head_granted;
+        stamp[free_ctx] <= arrivals;
+        arrivals <= arrivals + 1;
         hash[free_ctx] <= head_hash;
         raddr[free_ctx] <= head_raddr;
         cas[free_ctx] <= head_cas;
@@ -126,7 +160,11 @@ module mr_atomic_chk #(
         void'(w_order.pop_front());
       end
       if (m_wr_bvalid) bs[b_ctx] <= bs[b_ctx] + 1;
-      if (finish) busy[done_ctx] <= 1'b0;
+      for (int c = 0; c < CTXS; c++) if (grant_hot[c]) holds[c] <= 1'b1;
+      if (finish) begin
+        busy[done_ctx]  <= 1'b0;
+        holds[done_ctx] <= 1'b0;
+      end
     end
   end
 
@@ -141,16 +179,28 @@ module mr_atomic_chk #(
   a_lock_hash :
   assert property (@(posedge clk) disable iff (rst) issue |-> head_hash == word_hash(head_raddr));
 
-  // Lock table: no hash is granted while a context holds it
+  // Locks: one holder a hash, granted in arrival order
   a_lock_exclusive :
-  assert property (@(posedge clk) disable iff (rst) issue |-> issue_hash_free);
+  assert property (@(posedge clk) disable iff (rst) !lock_clash);
+  a_issue_granted :
+  assert property (@(posedge clk) disable iff (rst) issue && head_granted |-> issue_hash_free);
+  a_issue_waits :
+  assert property (@(posedge clk) disable iff (rst) issue && !head_granted |-> !issue_hash_free);
   a_issue_free_context :
   assert property (@(posedge clk) disable iff (rst) issue |-> !busy[free_ctx]);
+  for (genvar c = 0; c < CTXS; c++) begin : g_ctx
+    a_grant_oldest :
+    assert property (@(posedge clk) disable iff (rst) grant_hot[c] |-> grant_oldest[c]);
+  end
+
+  // A held lock never stops the head while a context is free
+  a_head_taken :
+  assert property (@(posedge clk) disable iff (rst) head_valid && busy != '1 |-> issue);
 
   // One read, at most one write and its B for each atomic
   a_read_once :
   assert property (@(posedge clk) disable iff (rst)
-      ar_take |-> busy[ar_ctx] && reads[ar_ctx] == 0 &&
+      ar_take |-> busy[ar_ctx] && holds[ar_ctx] && reads[ar_ctx] == 0 &&
       m_rd_araddr == {raddr[ar_ctx][63:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}});
   a_read_data_once :
   assert property (@(posedge clk) disable iff (rst)
@@ -212,7 +262,10 @@ bind mr_atomic mr_atomic_chk #(
 ) u_atomic_chk (
     .clk(clk),
     .rst(rst),
+    .head_valid(head_valid),
     .issue(issue),
+    .head_granted(head_granted),
+    .grant_hot(grant_hot),
     .free_ctx(free_ctx),
     .head_hash(head_hash),
     .head_cas(head_cas),
