@@ -150,44 +150,94 @@ module mr_atomic_fv (
     end
   end
 
-  // Contexts holding a lock, and the holders of each hash
+  // Context states
+  localparam [2:0] CTX_FREE = 3'd0;
+  localparam [2:0] CTX_READ = 3'd1;
+  localparam [2:0] CTX_BRESP = 3'd3;
+  localparam [2:0] CTX_WAIT = 3'd5;
+  localparam [2:0] CTX_LOCKED = 3'd6;
+
+  // Arrival order of the contexts: older[a][b] while a came before b and both are held
+  reg [CTXS-1:0] older[0:CTXS-1];
+  reg [CTXS-1:0] stays;
   reg [CTXS-1:0] holds;
-  reg [LOCKS-1:0] held;
+  reg [CTXS-1:0] same[0:CTXS-1];
   reg pair_clash;
+  reg head_clear;
+  reg any_free;
   integer i;
   integer j;
 
   always @(*) begin
-    held = {LOCKS{1'b0}};
-    pair_clash = 1'b0;
     for (i = 0; i < CTXS; i = i + 1) begin
-      holds[i] = (dut.ctx_state_reg[i] != 3'd0);
-      if (holds[i]) held[dut.ctx_hash_reg[i]] = 1'b1;
+      stays[i] = (dut.ctx_state_reg[i] != CTX_FREE) && !(dut.finish && dut.done_ctx == i);
+      holds[i] = (dut.ctx_state_reg[i] != CTX_FREE) && (dut.ctx_state_reg[i] != CTX_WAIT);
     end
+    pair_clash = 1'b0;
+    head_clear = 1'b1;
+    any_free   = 1'b0;
     for (i = 0; i < CTXS; i = i + 1) begin
-      for (j = i + 1; j < CTXS; j = j + 1) begin
-        if (holds[i] && holds[j] && dut.ctx_hash_reg[i] == dut.ctx_hash_reg[j]) pair_clash = 1'b1;
+      if (stays[i] && dut.ctx_hash_reg[i] == dut.head_hash) head_clear = 1'b0;
+      if (dut.ctx_state_reg[i] == CTX_FREE) any_free = 1'b1;
+      for (j = 0; j < CTXS; j = j + 1) begin
+        same[i][j] = (i != j) && (dut.ctx_state_reg[i] != CTX_FREE) &&
+            (dut.ctx_state_reg[j] != CTX_FREE) && (dut.ctx_hash_reg[i] == dut.ctx_hash_reg[j]);
+        if (same[i][j] && holds[i] && holds[j]) pair_clash = 1'b1;
       end
     end
   end
 
-  // Context states as the bus and the pipeline see them
-  localparam [2:0] CTX_READ = 3'd1;
-  localparam [2:0] CTX_BRESP = 3'd3;
-  localparam [2:0] CTX_DONE = 3'd4;
+  always @(posedge clk) begin
+    if (rst) begin
+      for (i = 0; i < CTXS; i = i + 1) older[i] <= {CTXS{1'b0}};
+    end else begin
+      for (i = 0; i < CTXS; i = i + 1) begin
+        for (j = 0; j < CTXS; j = j + 1) begin
+          if (dut.issue && dut.free_ctx == j) older[i][j] <= stays[i];
+          else if (dut.issue && dut.free_ctx == i) older[i][j] <= 1'b0;
+          else if (!stays[i] || !stays[j]) older[i][j] <= 1'b0;
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!init && !rst) begin
-      // No hash is held by two contexts, and the table shows exactly the held hashes
+      // One holder a lock
       assert (!pair_clash);
-      assert (dut.lock_reg == held);
 
-      // A grant goes to a free context and a free hash
-      if (dut.issue) assert (!holds[dut.free_ctx] && !held[dut.head_hash]);
+      // A head is granted at once only when no other atomic of its hash stays
+      if (dut.issue) assert (dut.ctx_state_reg[dut.free_ctx] == CTX_FREE);
+      if (dut.issue) assert (dut.head_granted == head_clear);
+
+      for (i = 0; i < CTXS; i = i + 1) begin
+        // A waiter is granted only when every other atomic of its hash is a younger waiter
+        if (dut.grant_hot[i]) begin
+          assert (dut.ctx_state_reg[i] == CTX_WAIT);
+          for (j = 0; j < CTXS; j = j + 1) begin
+            if (same[i][j]) assert (dut.ctx_state_reg[j] == CTX_WAIT && older[i][j]);
+          end
+        end
+
+        // Each context waits for exactly the older atomics of its hash
+        for (j = 0; j < CTXS; j = j + 1) begin
+          assert (dut.ahead_reg[i][j] == (same[i][j] && older[j][i]));
+          if (dut.ctx_state_reg[i] == CTX_FREE || dut.ctx_state_reg[j] == CTX_FREE || i == j) begin
+            assert (!older[i][j]);
+          end else begin
+            assert (older[i][j] != older[j][i]);
+          end
+          if (same[i][j] && holds[j]) assert (older[j][i]);
+        end
+        if (holds[i]) assert (dut.ahead_reg[i] == {CTXS{1'b0}});
+      end
+
+      // A free context never stops the head
+      if (dut.head_valid && any_free) assert (dut.issue);
 
       // Only a reading context has a read or read data in flight
       for (i = 0; i < CTXS; i = i + 1) begin
-        assert (dut.ctx_state_reg[i] <= CTX_DONE);
+        assert (dut.ctx_state_reg[i] <= CTX_LOCKED);
         if (read_open[i]) assert (dut.ctx_state_reg[i] == CTX_READ);
         if (write_open[i]) assert (dut.ctx_state_reg[i] == CTX_BRESP);
       end
