@@ -176,6 +176,8 @@ module tb_atomic;
   pend_t aw_q[$];
   pend_t b_pending[$];
   int aw_count = 0;
+  bit hold_on = 1'b0;
+  longint hold_beat = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -203,7 +205,8 @@ module tb_atomic;
       m_rd_rvalid <= 1'b0;
       if (r_pending.size() != 0 && (!stress || $urandom_range(0, 3) != 0)) begin
         automatic int pick = $urandom_range(0, r_pending.size() - 1);
-        if (r_pending[pick].ready_at <= cycle) begin
+        if (r_pending[pick].ready_at <= cycle &&
+            !(hold_on && r_pending[pick].addr == hold_beat)) begin
           automatic logic [DATA_W-1:0] beat;
           for (int w = 0; w < WORDS; w++) beat[w*64+:64] = read_word(r_pending[pick].addr + 8 * w);
           m_rd_rvalid <= 1'b1;
@@ -268,6 +271,99 @@ module tb_atomic;
   end
 
   // ------------------------------------------------------------------
+  // Lock monitor: the atomics of one lock start one at a time, in arrival
+  // order. It tells atomics apart by their beat, so it runs only while every
+  // word in use has a beat of its own.
+  // ------------------------------------------------------------------
+  typedef struct {
+    longint raddr;
+    bit cas;
+    bit [63:0] operand_a;
+  } arrival_t;
+
+  bit lock_watch = 1'b0;
+  arrival_t lock_q[64][$];
+  bit lock_open[64];
+  int ctx_lock[256];
+  int lock_starts = 0;
+
+  // Lock index as specified: XOR of the 6-bit groups of RADDR[63:3]
+  function automatic int lock_of(longint addr);
+    bit [5:0] folded = '0;
+    for (int b = 3; b < 64; b++) folded[(b-3)%6] ^= addr[b];
+    return int'(folded);
+  endfunction
+
+  task automatic lock_close(int lock, string how);
+    check(lock_open[lock] && lock_q[lock].size() != 0, $sformatf(
+          "%s ends an atomic of lock %0d that has started", how, lock));
+    lock_open[lock] = 1'b0;
+    if (lock_q[lock].size() != 0) void'(lock_q[lock].pop_front());
+  endtask
+
+  function automatic bit locks_drained();
+    foreach (lock_q[l]) if (lock_q[l].size() != 0 || lock_open[l]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst || !lock_watch) begin
+      foreach (lock_q[l]) lock_q[l].delete();
+      foreach (lock_open[l]) lock_open[l] = 1'b0;
+    end else begin
+      // End an atomic at its B, or at the read of a CAS that writes nothing
+      if (m_rd_rvalid && m_rd_rready) begin
+        automatic int lock = ctx_lock[m_rd_rid];
+        if (lock_q[lock].size() != 0) begin
+          automatic arrival_t a = lock_q[lock][0];
+          if (a.cas && m_rd_rdata[a.raddr[5:3]*64+:64] != a.operand_a) lock_close(lock, "CAS read");
+        end
+      end
+      if (m_wr_bvalid && m_wr_bready) lock_close(ctx_lock[m_wr_bid], "B response");
+
+      // A read starts the oldest atomic of a lock that no atomic holds
+      if (m_rd_arvalid && m_rd_arready) begin
+        automatic int found = -1;
+        for (int l = 0; l < 64; l++) begin
+          if (found < 0 && lock_q[l].size() != 0 && !lock_open[l] &&
+              lock_q[l][0].raddr[63:6] == m_rd_araddr[63:6])
+            found = l;
+        end
+        check(found >= 0, $sformatf(
+              "read of beat %h starts the oldest atomic of a free lock", m_rd_araddr));
+        if (found >= 0) begin
+          lock_open[found] = 1'b1;
+          ctx_lock[m_rd_arid] = found;
+          lock_starts++;
+        end
+      end
+
+      // Record arrivals in order
+      if (s_atom_valid && s_atom_ready) begin
+        automatic arrival_t a;
+        a.raddr = longint'(s_atom_raddr);
+        a.cas = s_atom_cas;
+        a.operand_a = s_atom_operand_a;
+        lock_q[lock_of(a.raddr)].push_back(a);
+      end
+    end
+  end
+
+  // Atomics started on a beat
+  int beat_starts[longint];
+  always @(posedge clk) begin
+    if (!rst && m_rd_arvalid && m_rd_arready) begin
+      if (beat_starts.exists(longint'(m_rd_araddr))) beat_starts[longint'(m_rd_araddr)]++;
+      else beat_starts[longint'(m_rd_araddr)] = 1;
+    end
+  end
+
+  function automatic int starts_on(longint word);
+    longint beat = word & ~longint'(BEAT_BYTES - 1);
+    return beat_starts.exists(beat) ? beat_starts[beat] : 0;
+  endfunction
+
+  // ------------------------------------------------------------------
   // Frame completion: read back every result from the replay cache
   // ------------------------------------------------------------------
   Frame done_q[$];
@@ -295,9 +391,9 @@ module tb_atomic;
   always @(posedge clk) begin
     if (rst) begin
       cache_rd_en <= 1'b0;
-      cache_wait = null;
+      cache_wait   = null;
       cache_flight = null;
-      cache_sent = null;
+      cache_sent   = null;
       cache_q.delete();
     end else begin
       if (cache_wait != null && cache_wait.seen) begin
@@ -325,9 +421,9 @@ module tb_atomic;
         cache_checked++;
         history[cache_wait.src][cache_wait.aseq[4:0]] = cache_wait;
       end
-      cache_wait = cache_flight;
+      cache_wait   = cache_flight;
       cache_flight = cache_sent;
-      cache_sent = null;
+      cache_sent   = null;
       while (done_q.size() != 0) begin
         automatic Frame f = done_q.pop_front();
         foreach (f.atoms[i]) cache_q.push_back(f.atoms[i]);
@@ -356,15 +452,19 @@ module tb_atomic;
   // ------------------------------------------------------------------
   // Driver
   // ------------------------------------------------------------------
-  function automatic Atomic make_atomic(int src);
+  bit fadd_only = 1'b0;
+  bit others_sent = 1'b0;
+  Atomic sent_log[$];
+
+  function automatic Atomic make_atomic(int src, longint word_pick);
     Atomic  a = new();
-    longint word = words[$urandom_range(0, words.size()-1)];
+    longint word = (word_pick >= 0) ? word_pick : words[$urandom_range(0, words.size()-1)];
     a.src = src;
     a.aseq_full = next_aseq[src];
     a.aseq = 16'(next_aseq[src]);
     next_aseq[src]++;
     a.raddr = 64'(word);
-    a.cas   = ($urandom_range(0, 2) == 0);
+    a.cas   = !fadd_only && ($urandom_range(0, 2) == 0);
     if (a.cas) begin
       // Compare with the value now in memory, which often still holds at execution
       a.operand_a = ($urandom_range(0, 3) != 0) ? read_word(word) : {$urandom, $urandom};
@@ -376,7 +476,7 @@ module tb_atomic;
     return a;
   endfunction
 
-  task automatic send_frame(int atoms);
+  task automatic send_frame(int atoms, longint word_pick = -1);
     Frame f = new();
     int   tag;
     int   src = $urandom_range(0, SOURCES - 1);
@@ -390,8 +490,9 @@ module tb_atomic;
     tag_used[tag] = 1'b1;
     open_frames[tag] = f;
     for (int i = 0; i < atoms; i++) begin
-      automatic Atomic a = make_atomic(src);
+      automatic Atomic a = make_atomic(src, word_pick);
       f.atoms.push_back(a);
+      sent_log.push_back(a);
       outstanding[src]++;
       s_atom_valid <= 1'b1;
       s_atom_tag <= 5'(tag);
@@ -463,6 +564,50 @@ module tb_atomic;
     end
     $display("  %0d words serialized, %0d atomics", words_checked, executed);
     by_word.delete();
+  endtask
+
+  // Wait for the read of an atomic on a word
+  task automatic wait_started(longint word, int starts_seen);
+    int guard = 0;
+    while (starts_on(
+        word
+    ) == starts_seen && guard < 5000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < 5000, $sformatf("atomic on word %h starts", word));
+  endtask
+
+  // Wait for a number of atomics to finish with their frames
+  task automatic wait_executed(int count);
+    int guard = 0;
+    while (executed < count && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+  endtask
+
+  // FADDs on one word: each result is the one before plus its operand
+  task automatic check_arrival_chain(longint word, int first);
+    Atomic prev = null;
+    int chained = 0;
+    for (int n = first; n < sent_log.size(); n++) begin
+      if (longint'(sent_log[n].raddr) == word) begin
+        if (prev != null) begin
+          check(!prev.cas && sent_log[n].result == prev.result + prev.operand_a, $sformatf(
+                "word %h: atomic %0d read %h, the one before it read %h and added %h",
+                word,
+                n,
+                sent_log[n].result,
+                prev.result,
+                prev.operand_a
+                ));
+          chained++;
+        end
+        prev = sent_log[n];
+      end
+    end
+    $display("  %0d atomics on word %h executed in arrival order", chained + 1, word);
   endtask
 
   // Watchdog
@@ -569,6 +714,126 @@ module tb_atomic;
     for (int n = 0; n < 40; n++) send_frame($urandom_range(1, 3));
     wait_drained();
     check_serialization();
+
+    // Held locks, with the lock monitor on and a beat for each word
+    begin
+      longint word_a;
+      longint word_y;
+      longint word_z;
+      int executed_start;
+      int first;
+      int starts_y;
+      int starts_z;
+      int starts_d;
+
+      stress = 1'b0;
+      r_latency_max = 20;
+      b_latency_max = 20;
+      lock_watch = 1'b1;
+      base = 64'h0000_0060_0000_0000 + 64'($urandom_range(0, 255)) * 4096;
+      word_a = base;
+      word_y = base ^ 64'h208;
+      word_z = base ^ 64'h1040;
+      check(lock_of(word_y) == lock_of(word_a) && lock_of(word_z) == lock_of(word_a),
+            "colliding words share a lock");
+
+      $display("phase 5: a held lock while atomics of other locks pass");
+      words = '{base + 64, base + 128, base + 192, base + 256, base + 320, base + 384};
+      hold_beat = word_a;
+      hold_on = 1'b1;
+      executed_start = executed;
+      send_frame(1, word_a);
+      wait_started(word_a, 0);
+      send_frame(1, word_a);
+      send_frame(1, word_a);
+      // Send from a thread of its own, so that a unit that stops them at its queue fails here
+      others_sent = 1'b0;
+      fork
+        begin
+          for (int n = 0; n < 16; n++) send_frame(1);
+          others_sent = 1'b1;
+        end
+      join_none
+      wait_executed(executed_start + 16);
+      check(executed == executed_start + 16, $sformatf(
+            "atomics of other locks finish past a held lock (%0d of 16)", executed - executed_start
+            ));
+      check(starts_on(word_a) == 1, "waiters of the held lock have not started");
+      hold_on = 1'b0;
+      while (!others_sent) @(posedge clk);
+      wait_drained();
+      check_serialization();
+      check(locks_drained(), "every atomic of phase 5 ran under its lock");
+
+      $display("phase 6: waiters on one lock execute in arrival order");
+      fadd_only = 1'b1;
+      first = sent_log.size();
+      hold_beat = word_a;
+      hold_on = 1'b1;
+      send_frame(1, word_a);
+      wait_started(word_a, 1);
+      for (int n = 0; n < 5; n++) send_frame($urandom_range(1, 2), word_a);
+      repeat (200) @(posedge clk);
+      hold_on = 1'b0;
+      wait_drained();
+      check_serialization();
+      check_arrival_chain(word_a, first);
+
+      $display("phase 7: eight contexts held, seven of them waiting");
+      first = sent_log.size();
+      hold_on = 1'b1;
+      executed_start = executed;
+      send_frame(1, word_a);
+      wait_started(word_a, starts_on(word_a));
+      for (int n = 0; n < 6; n++) send_frame(1, word_a);
+      send_frame(1, base + 64);
+      wait_executed(executed_start + 1);
+      check(executed == executed_start + 1, "with seven atomics held, one of another lock passes");
+      send_frame(1, word_a);
+      starts_d = starts_on(base + 128);
+      send_frame(1, base + 128);
+      repeat (300) @(posedge clk);
+      check(starts_on(base + 128) == starts_d, "with eight atomics held, a ninth waits");
+      check(executed == executed_start + 1,
+            "nothing of the held lock finishes while its read is held");
+      hold_on = 1'b0;
+      wait_drained();
+      check_serialization();
+      check_arrival_chain(word_a, first);
+      check(locks_drained(), "every atomic of phase 7 ran under its lock");
+
+      $display("phase 8: different words of one lock");
+      fadd_only = 1'b0;
+      hold_on = 1'b1;
+      executed_start = executed;
+      starts_y = starts_on(word_y);
+      starts_z = starts_on(word_z);
+      send_frame(1, word_a);
+      wait_started(word_a, starts_on(word_a));
+      send_frame(1, word_y);
+      send_frame(1, word_z);
+      send_frame(1, word_a);
+      send_frame(2, word_y);
+      send_frame(1, word_z);
+      for (int n = 0; n < 4; n++) send_frame(1, base + 192);
+      wait_executed(executed_start + 4);
+      check(executed == executed_start + 4, "atomics of another lock pass colliding waiters");
+      check(starts_on(word_y) == starts_y && starts_on(word_z) == starts_z,
+            "words that share the held lock wait for it");
+      hold_on = 1'b0;
+      wait_drained();
+      check_serialization();
+
+      words  = '{word_a, word_y, word_z, base + 64, base + 128};
+      stress = 1'b1;
+      for (int n = 0; n < 80; n++) send_frame($urandom_range(1, 4));
+      wait_drained();
+      check_serialization();
+      check(locks_drained(), "every atomic of phase 8 ran under its lock");
+      $display("  %0d atomics started under the lock monitor", lock_starts);
+      check(lock_starts > 100, "lock monitor saw the atomics start");
+      lock_watch = 1'b0;
+    end
 
     $display("%0d duplicates answered from the replay cache", dup_answers);
     check(dup_answers > 0, "duplicates answered from the replay cache");
