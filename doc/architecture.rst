@@ -472,18 +472,39 @@ Atomic unit (``mr_atomic``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Executes FADD and CAS for the lane through read client 3 and write client 3.
-Atomics wait in a queue in walk order. The head takes a free context and the
-lock of its word's hash, and its read is loaded into the AR register in the
-same cycle. A head whose hash is locked waits, and the atomics behind it wait
-with it. Eight contexts run at once, each holding one lock. Reads and writes
-start only from empty AR, AW and W registers, which keeps the memory port's
-ready signals off the issue paths, so at most one atomic starts every two
-cycles.
+Atomics arrive in walk order in a 4-entry queue. The head is taken into any
+free one of eight contexts in the cycle it arrives there, whatever the state
+of its lock, so a full set of eight contexts is the only thing that holds it
+back. A context then waits for its lock, holds it while it executes and
+releases it when it finishes.
 
-The lock table has 64 entries, held in flops. The hash is RADDR bits 63:3
-folded by XOR into 6 bits (bit i is the XOR of address bits 3 + i + 6k), so
-two atomics on one word always share a lock, and atomics on different words
-that share a hash are serialized too.
+The lock of an atomic is the hash of its word, RADDR bits 63:3 folded by XOR
+into 6 bits (bit i is the XOR of address bits 3 + i + 6k). Two atomics on one
+word always share a lock, and atomics on different words that share a hash
+are serialized too. There is no lock table. When the head is taken, it
+compares its hash with the hash of every other context and stores the
+matches as its mask of older contexts of its lock. A finishing context
+clears its bit in every mask. A context is granted its lock in the cycle
+after its mask becomes empty, or at once when the mask is empty on arrival.
+Atomics of one lock are therefore granted one at a time and in arrival
+order, and the grant costs one 6-bit compare per context and an 8-input NOR.
+
+===========  ==============================================================
+State        Meaning
+===========  ==============================================================
+``FREE``     no atomic
+``WAIT``     an older context of the same lock is held, mask not empty
+``LOCKED``   lock granted, read not yet started
+``READ``     read issued, value being formed
+``WRITE``    new value ready for the write registers
+``BRESP``    write issued, waiting for the B response
+``DONE``     executed, waiting to write the replay cache and release
+===========  ==============================================================
+
+Locked contexts start their reads in round-robin order. Reads and writes
+start only from empty AR, AW and W registers, which keeps the memory port's
+ready signals off the issue paths, so at most one read starts every two
+cycles.
 
 The read returns a beat, from which the word at RADDR bits 5:3 is taken. The
 new value is formed in two stages, the low 32 bits of the add and compare in
@@ -497,7 +518,9 @@ The replay cache is a RAM of 32 entries for each of
 the 32 sources, indexed by source and sequence number modulo 32, with 80
 bits an entry (sequence and original value). Its read port serves the RESP
 builder. ``frame_busy`` has one bit per responder frame tag, set while an
-atomic of that frame is queued or executing.
+atomic of that frame is queued, waiting or executing. ``atomic_idle`` is
+high when no atomic is queued, waiting or executing and nothing is on the
+memory bus.
 
 RESP builder (``mr_resp_build``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
