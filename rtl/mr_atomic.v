@@ -201,6 +201,7 @@ module mr_atomic #(
   reg  [CTXS-1:0] ahead_reg         [0:CTXS-1];
   reg  [CTXS-1:0] finish_hot;
   reg  [CTXS-1:0] head_ahead;
+  reg  [CTXS-1:0] wait_hot;
   reg  [CTXS-1:0] grant_hot;
   reg  [CTXS-1:0] locked_hot;
 
@@ -215,7 +216,8 @@ module mr_atomic #(
       finish_hot[i] = finish && (done_ctx == i[CTX_W-1:0]);
       head_ahead[i] = (ctx_state_reg[i] != CTX_FREE) && !finish_hot[i] &&
           (ctx_hash_reg[i] == head_hash);
-      grant_hot[i] = (ctx_state_reg[i] == CTX_WAIT) && (ahead_reg[i] == {CTXS{1'b0}});
+      wait_hot[i] = (ctx_state_reg[i] == CTX_WAIT);
+      grant_hot[i] = wait_hot[i] && (ahead_reg[i] == {CTXS{1'b0}});
       locked_hot[i] = (ctx_state_reg[i] == CTX_LOCKED);
     end
   end
