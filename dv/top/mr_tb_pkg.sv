@@ -704,6 +704,7 @@ package mr_tb_pkg;
     int own_mtu[MAX_NODES];
     int peer_state[MAX_NODES][NUM_PEERS];
     int peer_epoch[MAX_NODES][NUM_PEERS];
+    int epoch_opening[MAX_NODES][NUM_PEERS];
 
     // Wire accounting per sender and destination
     int next_psn[MAX_NODES][NUM_PEERS];
@@ -748,6 +749,7 @@ package mr_tb_pkg;
         own_mtu[n]  = 4096;
         own_port[n] = 4791;
         pcap_fd[n]  = 0;
+        for (int p = 0; p < NUM_PEERS; p++) epoch_opening[n][p] = -1;
       end
     endfunction
 
@@ -984,7 +986,9 @@ package mr_tb_pkg;
       check(f.b[42] >> 4 == 1 && ftype >= 1 && ftype <= 3, {tag, ": transport version and type"});
       check((f.b[43] & 8'hFE) == 0, {tag, ": transport flags"});
       check(f.b[44] == node, {tag, ": source node"});
-      check(f.b[46] == peer_epoch[node][dst], $sformatf(
+      // A test that reopens a peer names the epoch it asked for, which the engine may send
+      // before the host's poll sees the peer UP
+      check(f.b[46] == peer_epoch[node][dst] || f.b[46] == epoch_opening[node][dst], $sformatf(
             "%s: session epoch %0d, peer entry %0d", tag, f.b[46], peer_epoch[node][dst]));
       check(f.b[47] == 0 && f.b[63] == 0, {tag, ": NAK fields"});
       psn = f.field(48, 3);
@@ -1190,6 +1194,8 @@ package mr_tb_pkg;
       sent_frame s = null;
       int offset = 64;
       string tag = $sformatf("node %0d RESP psn %0d to node %0d", node, psn, requester);
+      // The requester drops a RESP of a session it has left
+      if (f.b[46] != peer_epoch[requester][node]) return;
       foreach (outstanding[requester][node][i])
       if (outstanding[requester][node][i].psn == psn && outstanding[requester][node][i].has_get)
         s = outstanding[requester][node][i];
@@ -1325,8 +1331,136 @@ package mr_tb_pkg;
     endfunction
   endclass
 
+  //--------------------------------------------------------------------------
+  // REQ PSNs delivered to each engine per source and session epoch, and the
+  // ACK PSN and SACK bitmap of every frame it sends checked against them
+  //--------------------------------------------------------------------------
+  class session_watch;
+    int open_psn;
+
+    // Delivered run from the open PSN, and PSNs delivered past a gap, per receiver and source
+    int run_end[MAX_NODES][NUM_PEERS][256];
+    bit past_gap[MAX_NODES][NUM_PEERS][longint];
+
+    // Epoch of each node's last UP write per peer (-1 none) and whether that peer is open
+    int last_up[MAX_NODES][NUM_PEERS];
+    bit opened[MAX_NODES][NUM_PEERS];
+
+    // Frames checked, and the check failures with their first description
+    int frames_checked;
+    int sack_frames_checked;
+    int failures;
+
+    function new();
+      open_psn = 0;
+      for (int n = 0; n < MAX_NODES; n++)
+      for (int p = 0; p < NUM_PEERS; p++) begin
+        last_up[n][p] = -1;
+        for (int e = 0; e < 256; e++) run_end[n][p][e] = 0;
+      end
+    endfunction
+
+    function longint key(int epoch, int psn);
+      return (longint'(epoch) << 24) | longint'(psn);
+    endfunction
+
+    // Forget what one session of a direction received
+    function void restart(int receiver, int source, int epoch);
+      longint drop[$];
+      run_end[receiver][source][epoch] = open_psn;
+      foreach (past_gap[receiver][source][k]) if ((k >> 24) == epoch) drop.push_back(k);
+      foreach (drop[i]) past_gap[receiver][source].delete(drop[i]);
+    endfunction
+
+    // A STATE write accepted by a node. An UP write from DISABLED or DOWN opens a session, so
+    // both directions of the pair start over in that epoch. A direction is kept when the other
+    // end already opened the same epoch, because its frames of the new session may have arrived
+    // first. A reopen that keeps the old epoch number keeps what was delivered before, which
+    // can only hide a fault.
+    function void state_written(int node, int peer, int state, int epoch);
+      if (node >= MAX_NODES || peer >= MAX_NODES) return;
+      if (state == PEER_UP && !opened[node][peer]) begin
+        opened[node][peer] = 1;
+        if (epoch != last_up[node][peer] && last_up[peer][node] != epoch) begin
+          restart(peer, node, epoch);
+          restart(node, peer, epoch);
+        end
+        last_up[node][peer] = epoch;
+      end else if (state == PEER_DOWN || state == PEER_DISABLED) opened[node][peer] = 0;
+    endfunction
+
+    // Reset leaves every peer DISABLED
+    function void node_reset(int node);
+      for (int p = 0; p < NUM_PEERS; p++) opened[node][p] = 0;
+    endfunction
+
+    // A REQ frame from source taken whole by a receiver's RX port
+    function void delivered(int receiver, int source, int epoch, int psn);
+      int offset;
+      if (receiver >= MAX_NODES || source >= NUM_PEERS) return;
+      offset = psn_diff(psn, open_psn) - psn_diff(run_end[receiver][source][epoch], open_psn);
+      if (offset < 0) return;
+      if (offset > 0) begin
+        past_gap[receiver][source][key(epoch, psn)] = 1;
+        return;
+      end
+      psn = (psn + 1) & 24'hFF_FFFF;
+      while (past_gap[receiver][source].exists(key(epoch, psn))) begin
+        past_gap[receiver][source].delete(key(epoch, psn));
+        psn = (psn + 1) & 24'hFF_FFFF;
+      end
+      run_end[receiver][source][epoch] = psn;
+    endfunction
+
+    function bit was_delivered(int receiver, int source, int epoch, int psn);
+      if (psn_diff(psn, open_psn) < psn_diff(run_end[receiver][source][epoch], open_psn)) return 1;
+      return past_gap[receiver][source].exists(key(epoch, psn));
+    endfunction
+
+    // The first beat of a frame from sender to dst left the TX port
+    function void sent(int sender, int dst, int frame_type, int epoch, int ack_psn,
+                       bit [63:0] sack, longint unsigned cycle);
+      int run;
+      bit ok;
+      if (sender >= MAX_NODES || dst >= NUM_PEERS) return;
+      run = run_end[sender][dst][epoch];
+      frames_checked++;
+      ok = psn_diff(ack_psn, open_psn) <= psn_diff(run, open_psn);
+      check(ok, $sformatf(
+            "node %0d frame type %0d to node %0d at cycle %0d: ACK PSN %0d of epoch %0d acknowledges PSNs never delivered (delivered run ends at %0d)",
+            sender,
+            frame_type,
+            dst,
+            cycle,
+            ack_psn,
+            epoch,
+            run
+            ));
+      if (!ok) failures++;
+      if (sack == 0) return;
+      sack_frames_checked++;
+      for (int i = 0; i < 64; i++) begin
+        int psn = (ack_psn + 1 + i) & 24'hFF_FFFF;
+        if (!sack[i] || was_delivered(sender, dst, epoch, psn)) continue;
+        failures++;
+        check(0, $sformatf(
+              "node %0d frame type %0d to node %0d at cycle %0d: SACK bit %0d (PSN %0d, epoch %0d) set for a PSN never delivered",
+              sender,
+              frame_type,
+              dst,
+              cycle,
+              i,
+              psn,
+              epoch
+              ));
+        break;
+      end
+    endfunction
+  endclass
+
   // Bench-wide state shared by the modules and the host models
   fabric net = new();
+  session_watch sessions = new();
   sparse_mem memories[MAX_NODES];
 
   // Memory and MAC knobs per node

@@ -42,7 +42,15 @@ module tb_node_chk #(
     input logic         tx_tvalid,
     input logic         tx_tready,
     input logic         tx_tlast,
-    input logic         rx_tready
+    input logic         rx_tready,
+    input logic [ 15:0] axil_awaddr,
+    input logic         axil_awvalid,
+    input logic [ 31:0] axil_wdata,
+    input logic         axil_wvalid,
+    input logic [511:0] rx_tdata,
+    input logic         rx_tvalid,
+    input logic         rx_tlast,
+    input logic         rx_tuser
 );
   import mr_tb_pkg::*;
 
@@ -145,5 +153,75 @@ module tb_node_chk #(
   else begin
     errors_seen++;
     $error("node %0d TX beat dropped before ready", NODE);
+  end
+
+  // Follow the session of each peer and the REQ PSNs delivered, and check the ACK PSN and SACK
+  // bitmap of every frame sent against them
+  logic [15:0] write_addr;
+  logic [31:0] write_data;
+  bit          write_addr_seen;
+  bit          write_data_seen;
+  bit          tx_in_frame;
+  bit          rx_in_frame;
+  bit          rx_request;
+  int          rx_source;
+  int          rx_epoch;
+  int          rx_psn;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sessions.node_reset(NODE);
+      write_addr_seen = 0;
+      write_data_seen = 0;
+      tx_in_frame = 0;
+      rx_in_frame = 0;
+    end else begin
+      // Catch STATE writes of the peer table
+      if (axil_awvalid && axil_awready) begin
+        write_addr = axil_awaddr;
+        write_addr_seen = 1;
+      end
+      if (axil_wvalid && axil_wready) begin
+        write_data = axil_wdata;
+        write_data_seen = 1;
+      end
+      if (write_addr_seen && write_data_seen) begin
+        if (write_addr >= REG_PEERS && write_addr < REG_PEERS + 16 * NUM_PEERS &&
+            write_addr[3:0] == 0)
+          sessions.state_written(NODE, (write_addr - REG_PEERS) >> 4, write_data[1:0],
+                                 write_data[15:8]);
+        write_addr_seen = 0;
+        write_data_seen = 0;
+      end
+
+      // Check the header of each frame as its first beat leaves
+      if (tx_tvalid && tx_tready) begin
+        if (!tx_in_frame && checking && tx_tkeep == {64{1'b1}})
+          sessions.sent(NODE, tx_tdata[45*8+:8], tx_tdata[42*8+:4], tx_tdata[46*8+:8], {
+                        tx_tdata[51*8+:8], tx_tdata[52*8+:8], tx_tdata[53*8+:8]}, {
+                        tx_tdata[54*8+:8],
+                        tx_tdata[55*8+:8],
+                        tx_tdata[56*8+:8],
+                        tx_tdata[57*8+:8],
+                        tx_tdata[58*8+:8],
+                        tx_tdata[59*8+:8],
+                        tx_tdata[60*8+:8],
+                        tx_tdata[61*8+:8]
+                        }, net.cycle);
+        tx_in_frame = !tx_tlast;
+      end
+
+      // Note each REQ frame taken whole, without the bad-FCS flag
+      if (rx_tvalid && rx_tready) begin
+        if (!rx_in_frame) begin
+          rx_request = rx_tdata[42*8+:8] == 8'h11;
+          rx_source = rx_tdata[44*8+:8];
+          rx_epoch = rx_tdata[46*8+:8];
+          rx_psn = {rx_tdata[48*8+:8], rx_tdata[49*8+:8], rx_tdata[50*8+:8]};
+        end
+        rx_in_frame = !rx_tlast;
+        if (rx_tlast && rx_request && !rx_tuser) sessions.delivered(NODE, rx_source, rx_epoch, rx_psn);
+      end
+    end
   end
 endmodule

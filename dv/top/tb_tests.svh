@@ -1036,6 +1036,8 @@ endtask
 
 `include "tb_retx_tests.svh"
 
+`include "tb_reopen_tests.svh"
+
 task automatic run_test(string name);
   case (name)
     "put_get": test_put_get();
@@ -1095,6 +1097,7 @@ task automatic run_test(string name);
       bit found;
       run_review_test(name, found);
       if (!found) run_credit_test(name, found);
+      if (!found) run_reopen_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

@@ -229,7 +229,15 @@ module tb_top;
         .tx_tvalid(tx_tvalid),
         .tx_tready(tx_tready),
         .tx_tlast(tx_tlast),
-        .rx_tready(rx_tready)
+        .rx_tready(rx_tready),
+        .axil_awaddr(port_if.awaddr),
+        .axil_awvalid(port_if.awvalid),
+        .axil_wdata(port_if.wdata),
+        .axil_wvalid(port_if.wvalid),
+        .rx_tdata(rx_tdata),
+        .rx_tvalid(rx_tvalid),
+        .rx_tlast(rx_tlast),
+        .rx_tuser(rx_tuser)
     );
   end
 
@@ -302,6 +310,8 @@ module tb_top;
     if ($test$plusargs("CAPTURE_CHECK")) check_captures(capture_dir, test);
     $display("[%0t] %0d checks, %0d failed, %0d fence violations", $time, checks_run, errors_seen,
              net.fence_violations);
+    $display("[%0t] ACK state of %0d frames checked against delivered PSNs, %0d with SACK bits",
+             $time, sessions.frames_checked, sessions.sack_frames_checked);
     if (errors_seen == 0 && checks_run > 0) $display("TEST PASSED");
     else $error("test %s failed", test);
     $finish;
