@@ -233,6 +233,72 @@ task automatic test_reopen_sweep();
 endtask
 
 //----------------------------------------------------------------------------
+// Reopen while the responder completes the old session's PUTs
+//----------------------------------------------------------------------------
+
+// Node 1's PUTs are being written at node 0 when node 0 goes DOWN with UP pending, so node 0
+// becomes quiet as their ACK is due. Node 0 sends REQs of the new session at once, which must
+// carry the open state until node 1's first REQ of the new session reaches it.
+task automatic reopen_race_round(string label, int lead, int lag, int latency);
+  wqe list[$];
+  int tx_from[NODES];
+  int rx_from[NODES];
+  int early[NODES];
+  for (int n = 0; n < NODES; n++) begin
+    tx_from[n] = review_tx[n].size();
+    rx_from[n] = review_rx[n].size();
+  end
+  $display("[%0t] %s: lead %0d, lag %0d, node 0 memory latency %0d", $time, label, lead, lag,
+           latency);
+  mem_latency[0] = latency;
+  for (int i = 0; i < 12; i++) list.push_back(make_put(1, 0, 64 + 32 * i, 1024 * i, 512 * i));
+  post_all(1, list);
+  hosts[1].cycles(REOPEN_FETCHED + lead);
+
+  reopen_branches = 2;
+  fork
+    begin
+      reopen_close(0, 1, 0);
+      reopen_open(0, 1, 0);
+      reopen_post(0, 1, 6, 512);
+      reopen_branches--;
+    end
+    begin
+      hosts[1].cycles(lag);
+      reopen_close(1, 0, 0);
+      reopen_open(1, 0, 0);
+      reopen_post(1, 0, 6, 512);
+      reopen_branches--;
+    end
+  join_none
+  while (reopen_branches != 0) @(posedge clk);
+  reopen_epoch++;
+  mem_latency[0] = 115;
+  finish_episode(label);
+  for (int n = 0; n < NODES; n++)
+    early[n] = reopen_check_first(label, n, 1 - n, reopen_epoch, tx_from[n], rx_from[n]);
+  $display("[%0t] %s: UP at cycles %0d and %0d, %0d and %0d frames of the new epoch before its first REQ",
+           $time, label, reopen_up_cycle[0], reopen_up_cycle[1], early[0], early[1]);
+  reopen_loose_counters();
+  check_counters(label);
+endtask
+
+// Sweep the close over the PUTs' execution and the memory latency that sets their completion
+task automatic test_reopen_ack_race();
+  int rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 24;
+  reopen_bring_up(0);
+  for (int r = 0; r < rounds; r++) begin
+    int step = rounds > 1 ? rounds - 1 : 1;
+    int lead = 400 * r / step + $urandom_range(7);
+    int latency = 60 + 40 * ((5 * r) % 8);
+    int lag = 200 + 25 * (r % 8);
+    reopen_race_round($sformatf("reopen_ack_race round %0d", r), lead, lag, latency);
+  end
+  check(net.fence_violations == 0, "reopen_ack_race: no fence violation");
+endtask
+
+//----------------------------------------------------------------------------
 // DOWN while duplicates are answered with the RESP buffer full
 //----------------------------------------------------------------------------
 
@@ -386,6 +452,7 @@ task automatic run_reopen_test(string name, output bit found);
   case (name)
     "reopen_sweep": test_reopen_sweep();
     "reopen_dup_resp": test_reopen_dup_resp();
+    "reopen_ack_race": test_reopen_ack_race();
     default: found = 0;
   endcase
 endtask
