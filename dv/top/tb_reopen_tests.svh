@@ -303,9 +303,11 @@ endtask
 //----------------------------------------------------------------------------
 
 // Node 0's GET and FADD frames are kept by the switch, completed, then fed back to node 1 as
-// copies while node 1's TX port is stalled. Node 1 goes DOWN and asks for UP while the copies
-// are answered, and must stay DOWN until its RESPs to node 0 have left.
-task automatic reopen_dup_round(string label, int copies, int down_delay, int release_delay);
+// copies while node 1's TX port is stalled, or ready only pace percent of the cycles. Node 1
+// goes DOWN and asks for UP while the copies are answered, and must stay DOWN until its RESPs
+// to node 0 have left.
+task automatic reopen_dup_round(string label, int copies, int down_delay, int release_delay,
+                                int pace);
   frame_rule keep;
   wqe list[$];
   int values[NUM_COUNTERS];
@@ -325,8 +327,8 @@ task automatic reopen_dup_round(string label, int copies, int down_delay, int re
   post_all(0, list);
   finish_atomic_episode({label, " old session"});
   net.faults.clear_rules();
-  $display("[%0t] %s: %0d REQ frames kept, %0d copies each, DOWN after %0d, port free %0d later",
-           $time, label, keep.kept.size(), copies, down_delay, release_delay);
+  $display("[%0t] %s: %0d REQ frames kept, %0d copies each, DOWN after %0d, port at %0d%% until %0d later",
+           $time, label, keep.kept.size(), copies, down_delay, pace, release_delay);
   check(keep.kept.size() > 0, {label, ": REQ frames were kept"});
 
   // Node 0 closes first, so node 1's RESPs to it are dropped there
@@ -335,8 +337,8 @@ task automatic reopen_dup_round(string label, int copies, int down_delay, int re
   hosts[0].clear_counters();
   hosts[1].clear_counters();
 
-  // Stall node 1's port and feed the copies
-  mac_tx_ready_pct[1] = 0;
+  // Stall or slow node 1's port and feed the copies
+  mac_tx_ready_pct[1] = pace;
   fed = 0;
   for (int c = 0; c < copies; c++)
     foreach (keep.kept[i]) begin
@@ -351,9 +353,14 @@ task automatic reopen_dup_round(string label, int copies, int down_delay, int re
   net.epoch_opening[1][0] = new_epoch;
   hosts[1].write_reg(REG_PEERS, PEER_UP | (new_epoch << 8));
   reads_down = 0;
+  up_read = 0;
   while (net.cycle < down_write + release_delay) begin
     reopen_read_state(1, 0, state, epoch);
-    check(state == PEER_DOWN, $sformatf(
+    if (pace > 0 && state == PEER_UP) begin
+      up_read = net.cycle;
+      break;
+    end
+    check(pace > 0 || state == PEER_DOWN, $sformatf(
           "%s: node 1 peer 0 stays DOWN while its port is stalled (reads state %0d epoch %0d at cycle %0d)",
           label,
           state,
@@ -366,8 +373,7 @@ task automatic reopen_dup_round(string label, int copies, int down_delay, int re
   // Free the port and watch for the UP
   released = net.cycle;
   mac_tx_ready_pct[1] = 100;
-  up_read = 0;
-  while (net.cycle < released + 100000) begin
+  while (up_read == 0 && net.cycle < released + 100000) begin
     reopen_read_state(1, 0, state, epoch);
     if (state == PEER_UP) begin
       up_read = net.cycle;
@@ -429,7 +435,7 @@ endtask
 
 task automatic test_reopen_dup_resp();
   int rounds;
-  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 6;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 8;
   reopen_no_space = 0;
   reopen_bring_up(1);
   reset_words(6);
@@ -438,8 +444,9 @@ task automatic test_reopen_dup_resp();
     int copies = 2 + r % 3;
     int down_delay = 600 * r / step + $urandom_range(31);
     int release_delay = 300 + 1700 * ((5 * r + 2) % rounds) / step;
+    int pace = r[0] ? 8 + 4 * (r % 3) : 0;
     reopen_dup_round($sformatf("reopen_dup_resp round %0d", r), copies, down_delay,
-                     release_delay);
+                     release_delay, pace);
   end
   check(reopen_no_space > 0, $sformatf(
         "reopen_dup_resp: copies were dropped for lack of response descriptors (%0d)",
