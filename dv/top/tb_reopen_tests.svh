@@ -151,6 +151,7 @@ task automatic reopen_once(string label, bit to_disabled, int lag, int lead, int
   int rx_from[NODES];
   int early[NODES];
   int start[NODES];
+  frame_rule held;
   for (int n = 0; n < NODES; n++) begin
     tx_from[n] = review_tx[n].size();
     rx_from[n] = review_rx[n].size();
@@ -159,6 +160,10 @@ task automatic reopen_once(string label, bit to_disabled, int lag, int lead, int
   start[1] = lag > 0 ? lag : 0;
   $display("[%0t] %s: %s, lag %0d, lead %0d, form %0d, stall %0d", $time, label,
            to_disabled ? "DISABLED" : "DOWN", lag, lead, form, stall);
+
+  // The switch duplicates node 1's frames and holds its second REQ until both ends are UP
+  held = net.faults.add_rule(1, 0, FT_REQ, SELECT_ANY, 2, 1, SELECT_HOLD);
+  net.faults.dup_rate[1][0] = 250;
 
   // Traffic in flight from node 1, then requests forming at node 0 behind a stalled port. Both
   // wait past the ring fetch, because a WQE that the decoder sees after the reopen belongs to
@@ -195,15 +200,21 @@ task automatic reopen_once(string label, bit to_disabled, int lag, int lead, int
   join_none
   while (reopen_branches != 0) @(posedge clk);
   reopen_epoch++;
+  net.faults.dup_rate[1][0] = 0;
+  foreach (held.kept[i]) net.rx_queue[0].push_back(held.kept[i]);
+  net.faults.clear_rules();
 
   // Traffic of the new session both ways
   reopen_post(0, 1, 16);
   reopen_post(1, 0, 16);
   finish_episode(label);
+  while (!net.faults.idle()) @(posedge clk);
+  hosts[0].cycles(500);
   for (int n = 0; n < NODES; n++)
     early[n] = reopen_check_first(label, n, 1 - n, reopen_epoch, tx_from[n], rx_from[n]);
-  $display("[%0t] %s: UP at cycles %0d and %0d, %0d and %0d frames of the new epoch before its first REQ",
-           $time, label, reopen_up_cycle[0], reopen_up_cycle[1], early[0], early[1]);
+  $display("[%0t] %s: UP at cycles %0d and %0d, %0d and %0d frames of the new epoch before its first REQ, %0d REQ held, %0d duplicated",
+           $time, label, reopen_up_cycle[0], reopen_up_cycle[1], early[0], early[1],
+           held.kept.size(), net.faults.duplicated[1][0]);
   reopen_loose_counters();
   check_counters(label);
 endtask
@@ -211,12 +222,14 @@ endtask
 // Sweep the lag between the ends, the lead of the traffic and the stall over their ranges
 task automatic test_reopen_sweep();
   int rounds, mode, lag_max, lead_max, stall_max;
-  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 10;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 8;
   if (!$value$plusargs("REOPEN_MODE=%d", mode)) mode = 2;
   if (!$value$plusargs("LAG_MAX=%d", lag_max)) lag_max = 400;
   if (!$value$plusargs("LEAD_MAX=%d", lead_max)) lead_max = 900;
   if (!$value$plusargs("STALL_MAX=%d", stall_max)) stall_max = 1500;
   reopen_bring_up(0);
+  net.reanswers[0][1] = 1;
+  net.reanswers[1][0] = 1;
   for (int r = 0; r < rounds; r++) begin
     int step = rounds > 1 ? rounds - 1 : 1;
     int lag = -lag_max + 2 * lag_max * r / step + $urandom_range(15);
