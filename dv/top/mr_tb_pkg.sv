@@ -1336,7 +1336,9 @@ package mr_tb_pkg;
   // ACK PSN and SACK bitmap of every frame it sends checked against them
   //--------------------------------------------------------------------------
   class session_watch;
+    // Every session of a build opens at one PSN, so it is learned from the first REQ sent
     int open_psn;
+    bit open_known;
 
     // Delivered run from the open PSN, and PSNs delivered past a gap, per receiver and source
     int run_end[MAX_NODES][NUM_PEERS][256];
@@ -1354,10 +1356,10 @@ package mr_tb_pkg;
     function new();
       open_psn = 0;
       for (int n = 0; n < MAX_NODES; n++)
-      for (int p = 0; p < NUM_PEERS; p++) begin
-        last_up[n][p] = -1;
-        for (int e = 0; e < 256; e++) run_end[n][p][e] = 0;
-      end
+        for (int p = 0; p < NUM_PEERS; p++) begin
+          last_up[n][p] = -1;
+          for (int e = 0; e < 256; e++) run_end[n][p][e] = 0;
+        end
     endfunction
 
     function longint key(int epoch, int psn);
@@ -1405,7 +1407,9 @@ package mr_tb_pkg;
         return;
       end
       psn = (psn + 1) & 24'hFF_FFFF;
-      while (past_gap[receiver][source].exists(key(epoch, psn))) begin
+      while (past_gap[receiver][source].exists(
+          key(epoch, psn)
+      )) begin
         past_gap[receiver][source].delete(key(epoch, psn));
         psn = (psn + 1) & 24'hFF_FFFF;
       end
@@ -1418,11 +1422,20 @@ package mr_tb_pkg;
     endfunction
 
     // The first beat of a frame from sender to dst left the TX port
-    function void sent(int sender, int dst, int frame_type, int epoch, int ack_psn,
+    function void sent(int sender, int dst, int frame_type, int epoch, int psn, int ack_psn,
                        bit [63:0] sack, longint unsigned cycle);
       int run;
       bit ok;
       if (sender >= MAX_NODES || dst >= NUM_PEERS) return;
+      if (frame_type == FT_REQ && !open_known) begin
+        open_known = 1;
+        if (psn != open_psn) begin
+          open_psn = psn;
+          for (int n = 0; n < MAX_NODES; n++)
+          for (int p = 0; p < NUM_PEERS; p++)
+          for (int e = 0; e < 256; e++) run_end[n][p][e] = open_psn;
+        end
+      end
       run = run_end[sender][dst][epoch];
       frames_checked++;
       ok = psn_diff(ack_psn, open_psn) <= psn_diff(run, open_psn);

@@ -198,6 +198,7 @@ module tb_node_chk #(
       if (tx_tvalid && tx_tready) begin
         if (!tx_in_frame && checking && tx_tkeep == {64{1'b1}})
           sessions.sent(NODE, tx_tdata[45*8+:8], tx_tdata[42*8+:4], tx_tdata[46*8+:8], {
+                        tx_tdata[48*8+:8], tx_tdata[49*8+:8], tx_tdata[50*8+:8]}, {
                         tx_tdata[51*8+:8], tx_tdata[52*8+:8], tx_tdata[53*8+:8]}, {
                         tx_tdata[54*8+:8],
                         tx_tdata[55*8+:8],
@@ -220,7 +221,8 @@ module tb_node_chk #(
           rx_psn = {rx_tdata[48*8+:8], rx_tdata[49*8+:8], rx_tdata[50*8+:8]};
         end
         rx_in_frame = !rx_tlast;
-        if (rx_tlast && rx_request && !rx_tuser) sessions.delivered(NODE, rx_source, rx_epoch, rx_psn);
+        if (rx_tlast && rx_request && !rx_tuser)
+          sessions.delivered(NODE, rx_source, rx_epoch, rx_psn);
       end
     end
   end

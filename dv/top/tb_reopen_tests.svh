@@ -49,7 +49,7 @@ task automatic reopen_close(int node, int peer, bit to_disabled);
   else begin
     hosts[node].write_reg(REG_PEERS + 16 * peer, PEER_DISABLED | (reopen_epoch << 8));
     hosts[node].peer_state[peer] = PEER_DOWN;
-    net.peer_state[node][peer] = PEER_DOWN;
+    net.peer_state[node][peer]   = PEER_DOWN;
     net.peer_down(node, peer);
     hosts[node].write_reg(REG_PEERS + 16 * peer, PEER_DISABLED | (reopen_epoch << 8));
   end
@@ -81,8 +81,8 @@ endtask
 
 // Frames of the new epoch sent before any REQ of that epoch reached the sender acknowledge
 // nothing, so they carry the open PSN and no SACK bit
-function automatic int reopen_check_first(string label, int node, int peer, int epoch,
-                                          int tx_from, int rx_from);
+function automatic int reopen_check_first(string label, int node, int peer, int epoch, int tx_from,
+                                          int rx_from);
   longint unsigned first_request = 0;
   bit request_seen = 0;
   int early = 0;
@@ -91,7 +91,7 @@ function automatic int reopen_check_first(string label, int node, int peer, int 
     if (f.b.size() < 64 || f.frame_type() != FT_REQ || f.b[44] != peer || f.b[46] != epoch)
       continue;
     first_request = f.t_last;
-    request_seen = 1;
+    request_seen  = 1;
   end
   for (int i = tx_from; i < review_tx[node].size(); i++) begin
     frame f = review_tx[node][i];
@@ -105,8 +105,12 @@ function automatic int reopen_check_first(string label, int node, int peer, int 
           f.frame_type(),
           f.t_first,
           peer,
-          f.field(51, 3),
-          f.field64(54),
+          f.field(
+              51, 3
+          ),
+          f.field64(
+              54
+          ),
           sessions.open_psn,
           epoch
           ));
@@ -212,9 +216,10 @@ task automatic reopen_once(string label, bit to_disabled, int lag, int lead, int
   hosts[0].cycles(500);
   for (int n = 0; n < NODES; n++)
     early[n] = reopen_check_first(label, n, 1 - n, reopen_epoch, tx_from[n], rx_from[n]);
-  $display("[%0t] %s: UP at cycles %0d and %0d, %0d and %0d frames of the new epoch before its first REQ, %0d REQ held, %0d duplicated",
-           $time, label, reopen_up_cycle[0], reopen_up_cycle[1], early[0], early[1],
-           held.kept.size(), net.faults.duplicated[1][0]);
+  $display(
+      "[%0t] %s: UP at cycles %0d and %0d, %0d and %0d frames of the new epoch before its first REQ, %0d REQ held, %0d duplicated",
+      $time, label, reopen_up_cycle[0], reopen_up_cycle[1], early[0], early[1], held.kept.size(),
+      net.faults.duplicated[1][0]);
   reopen_loose_counters();
   check_counters(label);
 endtask
@@ -241,8 +246,8 @@ task automatic test_reopen_sweep();
                 4 + r % 5);
   end
   check(net.fence_violations == 0, "reopen_sweep: no fence violation");
-  $display("[%0t] reopen_sweep: %0d frames checked for their ACK state, %0d with SACK bits",
-           $time, sessions.frames_checked, sessions.sack_frames_checked);
+  $display("[%0t] reopen_sweep: %0d frames checked for their ACK state, %0d with SACK bits", $time,
+           sessions.frames_checked, sessions.sack_frames_checked);
 endtask
 
 //----------------------------------------------------------------------------
@@ -290,8 +295,9 @@ task automatic reopen_race_round(string label, int lead, int lag, int latency);
   finish_episode(label);
   for (int n = 0; n < NODES; n++)
     early[n] = reopen_check_first(label, n, 1 - n, reopen_epoch, tx_from[n], rx_from[n]);
-  $display("[%0t] %s: UP at cycles %0d and %0d, %0d and %0d frames of the new epoch before its first REQ",
-           $time, label, reopen_up_cycle[0], reopen_up_cycle[1], early[0], early[1]);
+  $display(
+      "[%0t] %s: UP at cycles %0d and %0d, %0d and %0d frames of the new epoch before its first REQ",
+      $time, label, reopen_up_cycle[0], reopen_up_cycle[1], early[0], early[1]);
   reopen_loose_counters();
   check_counters(label);
 endtask
@@ -340,8 +346,9 @@ task automatic reopen_dup_round(string label, int copies, int down_delay, int re
   post_all(0, list);
   finish_atomic_episode({label, " old session"});
   net.faults.clear_rules();
-  $display("[%0t] %s: %0d REQ frames kept, %0d copies each, DOWN after %0d, port at %0d%% until %0d later",
-           $time, label, keep.kept.size(), copies, down_delay, pace, release_delay);
+  $display(
+      "[%0t] %s: %0d REQ frames kept, %0d copies each, DOWN after %0d, port at %0d%% until %0d later",
+      $time, label, keep.kept.size(), copies, down_delay, pace, release_delay);
   check(keep.kept.size() > 0, {label, ": REQ frames were kept"});
 
   // Node 0 closes first, so node 1's RESPs to it are dropped there
@@ -394,8 +401,12 @@ task automatic reopen_dup_round(string label, int copies, int down_delay, int re
     end
   end
   check(up_read != 0 && epoch == new_epoch, $sformatf(
-        "%s: node 1 peer 0 reached UP with epoch %0d (reads state %0d epoch %0d)", label,
-        new_epoch, state, epoch));
+        "%s: node 1 peer 0 reached UP with epoch %0d (reads state %0d epoch %0d)",
+        label,
+        new_epoch,
+        state,
+        epoch
+        ));
   hosts[1].wait_peer(0, PEER_UP, new_epoch);
   net.epoch_opening[1][0] = -1;
   hosts[1].cycles(2000);
@@ -414,17 +425,25 @@ task automatic reopen_dup_round(string label, int copies, int down_delay, int re
     if (f.frame_type() == FT_RESP) resp_after_up++;
   end
   hosts[1].read_counters(values);
-  $display("[%0t] %s: %0d copies fed, %0d reads DOWN, UP read at %0d (%0d after the port ran), %0d RESPs left while DOWN, counters DUP_REQ %0d EXECUTING %0d DUP_NO_SPACE %0d PEER_DOWN %0d",
-           $time, label, fed, reads_down, up_read, up_read - released, resp_while_down,
-           values[CNT_RX_DUP_REQ], values[CNT_RX_EXECUTING], values[CNT_RX_DUP_NO_SPACE],
-           values[CNT_RX_PEER_DOWN]);
+  $display(
+      "[%0t] %s: %0d copies fed, %0d reads DOWN, UP read at %0d (%0d after the port ran), %0d RESPs left while DOWN, counters DUP_REQ %0d EXECUTING %0d DUP_NO_SPACE %0d PEER_DOWN %0d",
+      $time, label, fed, reads_down, up_read, up_read - released, resp_while_down,
+      values[CNT_RX_DUP_REQ], values[CNT_RX_EXECUTING], values[CNT_RX_DUP_NO_SPACE],
+      values[CNT_RX_PEER_DOWN]);
   reopen_no_space += values[CNT_RX_DUP_NO_SPACE];
   check(old_after_up == 0, $sformatf(
         "%s: %0d frames of epoch %0d from node 1 to node 0 left after the UP read at cycle %0d",
-        label, old_after_up, old_epoch, up_read));
+        label,
+        old_after_up,
+        old_epoch,
+        up_read
+        ));
   check(resp_after_up == 0, $sformatf(
         "%s: %0d RESP frames from node 1 left after the UP read at cycle %0d with no new REQ",
-        label, resp_after_up, up_read));
+        label,
+        resp_after_up,
+        up_read
+        ));
 
   // Node 0 opens, then traffic of the new session with GETs and FADDs
   net.epoch_opening[0][1] = new_epoch;
@@ -458,12 +477,13 @@ task automatic test_reopen_dup_resp();
     int down_delay = 600 * r / step + $urandom_range(31);
     int release_delay = 300 + 1700 * ((5 * r + 2) % rounds) / step;
     int pace = r[0] ? 8 + 4 * (r % 3) : 0;
-    reopen_dup_round($sformatf("reopen_dup_resp round %0d", r), copies, down_delay,
-                     release_delay, pace);
+    reopen_dup_round($sformatf("reopen_dup_resp round %0d", r), copies, down_delay, release_delay,
+                     pace);
   end
-  check(reopen_no_space > 0, $sformatf(
-        "reopen_dup_resp: copies were dropped for lack of response descriptors (%0d)",
-        reopen_no_space));
+  check(
+      reopen_no_space > 0, $sformatf(
+      "reopen_dup_resp: copies were dropped for lack of response descriptors (%0d)", reopen_no_space
+      ));
   check(net.fence_violations == 0, "reopen_dup_resp: no fence violation");
 endtask
 
