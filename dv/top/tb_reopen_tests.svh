@@ -118,7 +118,7 @@ function automatic int reopen_check_first(string label, int node, int peer, int 
   return early;
 endfunction
 
-// Frames of the new epoch from the first, and every frame from the last end
+// Post random requests from one node to its peer
 task automatic reopen_post(int node, int peer, int count, int max_length = 4096);
   wqe list[$];
   for (int i = 0; i < count; i++) list.push_back(random_request(node, peer, WINDOW, max_length));
