@@ -580,6 +580,17 @@ frame to its peer, even when it leaves after a newer ACK frame. The fields
 follow the IPv4 header and the UDP checksum is zero, so the late write
 changes no checksum.
 
+An open (``peer_open_*``) writes ``OPEN_PSN`` and an empty SACK bitmap to
+the peer's register, the state in which the receive window opens at the end
+of the same cycle. A read issued in the open cycle, or landing in it, still
+returns the old session's state, so it is neither written to the register
+nor passed straight to a header. A frame to the opening peer does not load
+its first beat in the open cycle, which costs that cycle. Every first beat
+offered to the MAC after the open cycle therefore carries the new session's
+state, including frames built or queued before the open. A first beat that
+was already offered in the open cycle stays unchanged until the MAC takes
+it, as the stream requires.
+
 Each REQ descriptor carries ``s_req_retx`` through the build stages and
 the queue. When the MAC takes the first beat of a REQ frame, ``m_sent_*``
 reports its peer, PSN and retransmit flag in that cycle. The beat waits in

@@ -934,10 +934,13 @@ module mr_lane #(
 
   mr_tx_arb #(
       .DATA_W(DATA_W),
-      .NUM_PEERS(NUM_PEERS)
+      .NUM_PEERS(NUM_PEERS),
+      .OPEN_PSN(OPEN_PSN)
   ) u_tx_arb (
       .clk(clk),
       .rst(rst),
+      .peer_open_valid(peer_open_valid),
+      .peer_open_index(peer_open_index),
       .cfg_node_id(cfg_node_id),
       .cfg_mac(cfg_mac),
       .cfg_ip(cfg_ip),

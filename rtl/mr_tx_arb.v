@@ -1,10 +1,15 @@
 // TX arbiter and frame header builder of one lane
 module mr_tx_arb #(
     parameter integer DATA_W = 512,
-    parameter integer NUM_PEERS = 32
+    parameter integer NUM_PEERS = 32,
+    parameter [23:0] OPEN_PSN = 24'd0
 ) (
     input wire clk,
     input wire rst,
+
+    // Peer brought UP
+    input wire       peer_open_valid,
+    input wire [7:0] peer_open_index,
 
     input wire [ 7:0] cfg_node_id,
     input wire [47:0] cfg_mac,
@@ -444,25 +449,42 @@ module mr_tx_arb #(
 
   assign ack_rd_peer = win_rd_peer;
 
+  // Mark a read issued in the cycle its peer opens. The window clears at the
+  // end of that cycle, so the read returns the old session's state and is
+  // neither kept nor forwarded.
+  reg win_fresh_reg;
+
   always @(posedge clk) begin
     if (rst) begin
       refresh_peer_reg <= 8'd0;
       win_peer_reg <= 8'd0;
+      win_fresh_reg <= 1'b0;
     end else begin
       if (next_valid) refresh_peer_reg <= h_peer;
-      win_peer_reg <= win_rd_peer;
+      win_peer_reg  <= win_rd_peer;
+      win_fresh_reg <= !(peer_open_valid && (peer_open_index == win_rd_peer));
     end
   end
 
   // Keep the last window state read for each peer. Reads come in time order
-  // and the window only moves forward, so the last read is the newest.
+  // and the window only moves forward, so the last read is the newest. An
+  // open sets its peer to the state the window opens with, and the read
+  // landing in that cycle, issued before it, is dropped.
   reg [MR_PSN_W-1:0] win_psn_reg[0:NUM_PEERS-1];
   reg [MR_SACK_W-1:0] win_sack_reg[0:NUM_PEERS-1];
-  wire [PEER_W-1:0] win_index = win_peer_reg[PEER_W-1:0];
+  wire win_keep = win_fresh_reg && !(peer_open_valid && (peer_open_index == win_peer_reg));
+  integer e;
 
   always @(posedge clk) begin
-    win_psn_reg[win_index]  <= ack_rd_psn;
-    win_sack_reg[win_index] <= ack_rd_sack;
+    for (e = 0; e < NUM_PEERS; e = e + 1) begin
+      if (peer_open_valid && (peer_open_index == e[7:0])) begin
+        win_psn_reg[e]  <= OPEN_PSN;
+        win_sack_reg[e] <= {MR_SACK_W{1'b0}};
+      end else if (win_keep && (win_peer_reg == e[7:0])) begin
+        win_psn_reg[e]  <= ack_rd_psn;
+        win_sack_reg[e] <= ack_rd_sack;
+      end
+    end
   end
 
   // Bind the ACK fields as the first beat loads. A frame takes the newest
@@ -470,7 +492,7 @@ module mr_tx_arb #(
   // a header that waited behind another class would otherwise carry the
   // state of its build cycle.
   wire [PEER_W-1:0] h_peer_index = h_peer[PEER_W-1:0];
-  wire win_forward = (win_peer_reg == h_peer);
+  wire win_forward = win_fresh_reg && (win_peer_reg == h_peer);
   wire [MR_PSN_W-1:0] h_ack_psn = win_forward ? ack_rd_psn : win_psn_reg[h_peer_index];
   wire [MR_SACK_W-1:0] h_sack = win_forward ? ack_rd_sack : win_sack_reg[h_peer_index];
 
@@ -538,6 +560,12 @@ module mr_tx_arb #(
   wire first_beat = (beat_reg == {BEATS_W{1'b0}});
   wire head_valid = !first_beat || next_valid;
   wire out_ready = !out_valid_reg || m_axis_tx_tready;
+
+  // Hold the first beat of a frame for a peer in the cycle the peer opens,
+  // because both its kept state and the read in flight are still the old
+  // session's. The next cycle binds the open state.
+  wire open_hold = first_beat && peer_open_valid && (peer_open_index == h_peer);
+  wire out_go = out_ready && head_valid && !open_hold;
   wire [1:0] frame_type = first_beat ? next_type : frame_type_reg;
   wire [BEATS_W-1:0] frame_body_beats = first_beat ? h_body_beats : frame_body_beats_reg;
   wire [BEAT_LOG2-1:0] frame_last_bytes_m1 = first_beat ? h_last_bytes_m1 : frame_last_bytes_m1_reg;
@@ -549,15 +577,15 @@ module mr_tx_arb #(
   wire from_req = (frame_type == TYPE_REQ);
   wire body_valid = (from_resp && s_resp_body_valid) || (from_req && s_req_body_valid);
   wire [DATA_W-1:0] body_data = from_resp ? s_resp_body_data : s_req_body_data;
-  wire load = out_ready && head_valid && (!wait_body || body_valid);
+  wire load = out_go && (!wait_body || body_valid);
   wire take_body = load && need_body;
   wire take_head = load && first_beat;
 
   assign ack_leave = take_head && (next_type == TYPE_ACK);
   assign resp_leave = take_head && (next_type == TYPE_RESP);
   assign req_leave = take_head && (next_type == TYPE_REQ);
-  assign s_resp_body_ready = out_ready && head_valid && need_body && from_resp;
-  assign s_req_body_ready = out_ready && head_valid && need_body && from_req;
+  assign s_resp_body_ready = out_go && need_body && from_resp;
+  assign s_req_body_ready = out_go && need_body && from_req;
 
   always @(posedge clk) begin
     if (take_head) begin

@@ -2,10 +2,14 @@
 module mr_tx_arb_chk #(
     parameter integer DATA_W = 512,
     parameter integer NUM_PEERS = 32,
+    parameter logic [23:0] OPEN_PSN = 24'd0,
     parameter integer BEATS_W = 14 - $clog2(DATA_W / 8)
 ) (
     input logic clk,
     input logic rst,
+
+    input logic       peer_open_valid,
+    input logic [7:0] peer_open_index,
 
     input logic                s_resp_valid,
     input logic                s_resp_ready,
@@ -42,6 +46,7 @@ module mr_tx_arb_chk #(
     input logic                cnt_tx_ack,
     input logic [         7:0] ack_rd_peer,
     input logic [        23:0] ack_rd_psn,
+    input logic [        63:0] ack_rd_sack,
 
     input logic                 ack_req_valid,
     input logic [NUM_PEERS-1:0] pending_reg,
@@ -73,6 +78,10 @@ module mr_tx_arb_chk #(
     input logic                 resp_leave,
     input logic                 req_leave,
     input logic                 take_head,
+    input logic [          7:0] h_peer,
+    input logic [         23:0] h_ack_psn,
+    input logic [         63:0] h_sack,
+    input logic                 open_hold,
     input logic                 first_beat,
     input logic                 out_valid_reg,
     input logic [  BEATS_W-1:0] beat_reg,
@@ -245,7 +254,7 @@ module mr_tx_arb_chk #(
   logic ack_start;
 
   assign stalled = (m_axis_tx_tvalid && !m_axis_tx_tready) ||
-      (!first_beat && out_ready && need_body && !body_valid);
+      (!first_beat && out_ready && need_body && !body_valid) || (out_ready && open_hold);
   assign ack_start = m_axis_tx_tvalid && m_axis_tx_tready && !mac_in_frame &&
       (m_axis_tx_tdata[42*8+:4] == 4'd3);
   assign beats_left = int'(out_valid_reg) +
@@ -278,7 +287,8 @@ module mr_tx_arb_chk #(
 
   // ACK PSN order per peer. The window read shows each peer's ACK PSN a
   // cycle after ack_rd_peer. It only moves back when the peer is opened
-  // again, and that starts a new sequence of sent values.
+  // again, and that starts a new sequence of sent values. A first beat
+  // already offered when its peer opens belongs to the old sequence.
   localparam logic [23:0] PSN_HALF = 24'h80_0000;
   logic [          7:0] rd_peer_q;
   logic                 rd_valid_q;
@@ -291,13 +301,17 @@ module mr_tx_arb_chk #(
   logic [         23:0] tx_ack_psn;
   logic                 tx_known;
   logic [         23:0] tx_last_psn;
+  logic                 tx_old;
+  logic                 old_held;
 
   assign tx_first = m_axis_tx_tvalid && m_axis_tx_tready && !mac_in_frame;
   assign tx_peer = m_axis_tx_tdata[45*8+:8];
   assign tx_ack_psn = {
     m_axis_tx_tdata[51*8+:8], m_axis_tx_tdata[52*8+:8], m_axis_tx_tdata[53*8+:8]
   };
-  assign tx_known = (tx_peer < NUM_PEERS) && sent_seen[tx_peer];
+  assign tx_old = old_held || (peer_open_valid && m_axis_tx_tvalid && !mac_in_frame &&
+                              peer_open_index == tx_peer);
+  assign tx_known = (tx_peer < NUM_PEERS) && sent_seen[tx_peer] && !tx_old;
   assign tx_last_psn = (tx_peer < NUM_PEERS) ? sent_psn[tx_peer] : 24'd0;
 
   always_ff @(posedge clk) begin
@@ -305,7 +319,9 @@ module mr_tx_arb_chk #(
       rd_valid_q <= 1'b0;
       win_seen   <= '0;
       sent_seen  <= '0;
+      old_held   <= 1'b0;
     end else begin
+      old_held   <= tx_old && m_axis_tx_tvalid && !m_axis_tx_tready;
       rd_valid_q <= 1'b1;
       rd_peer_q  <= ack_rd_peer;
       if (rd_valid_q && rd_peer_q < NUM_PEERS) begin
@@ -314,10 +330,11 @@ module mr_tx_arb_chk #(
         win_seen[rd_peer_q] <= 1'b1;
         win_psn[rd_peer_q]  <= ack_rd_psn;
       end
-      if (tx_first && tx_peer < NUM_PEERS) begin
+      if (tx_first && tx_peer < NUM_PEERS && !tx_old) begin
         sent_seen[tx_peer] <= 1'b1;
         sent_psn[tx_peer]  <= tx_ack_psn;
       end
+      if (peer_open_valid && peer_open_index < NUM_PEERS) sent_seen[peer_open_index] <= 1'b0;
     end
   end
 
@@ -337,15 +354,87 @@ module mr_tx_arb_chk #(
         )
     );
 
+  // ACK state after an open. A header takes the last window state read for
+  // its peer since the peer last opened, or the open state (OPEN_PSN and an
+  // empty SACK) while no such read has landed. A read issued in or before
+  // the open cycle shows the old session.
+  logic                 rd_open_q;
+  logic                 rd_new;
+  logic [NUM_PEERS-1:0] state_known;
+  logic [         23:0] state_psn   [NUM_PEERS];
+  logic [         63:0] state_sack  [NUM_PEERS];
+  logic                 want_known;
+  logic [         23:0] want_psn;
+  logic [         63:0] want_sack;
+
+  assign rd_new = rd_valid_q && rd_peer_q < NUM_PEERS && !rd_open_q &&
+      !(peer_open_valid && peer_open_index == rd_peer_q);
+
+  always_comb begin
+    want_known = 1'b0;
+    want_psn   = 24'd0;
+    want_sack  = 64'd0;
+    if (h_peer < NUM_PEERS) begin
+      if (peer_open_valid && peer_open_index == h_peer) begin
+        want_known = 1'b1;
+        want_psn   = OPEN_PSN;
+      end else if (rd_new && rd_peer_q == h_peer) begin
+        want_known = 1'b1;
+        want_psn   = ack_rd_psn;
+        want_sack  = ack_rd_sack;
+      end else begin
+        want_known = state_known[h_peer];
+        want_psn   = state_psn[h_peer];
+        want_sack  = state_sack[h_peer];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_open_q   <= 1'b0;
+      state_known <= '0;
+    end else begin
+      rd_open_q <= peer_open_valid && peer_open_index == ack_rd_peer;
+      for (int q = 0; q < NUM_PEERS; q++) begin
+        if (peer_open_valid && peer_open_index == q) begin
+          state_known[q] <= 1'b1;
+          state_psn[q]   <= OPEN_PSN;
+          state_sack[q]  <= 64'd0;
+        end else if (rd_new && rd_peer_q == q) begin
+          state_known[q] <= 1'b1;
+          state_psn[q]   <= ack_rd_psn;
+          state_sack[q]  <= ack_rd_sack;
+        end
+      end
+    end
+  end
+
+  a_ack_state_open :
+  assert property (take_head && want_known |-> h_ack_psn == want_psn && h_sack == want_sack)
+  else
+    $error(
+        "tx: header to peer %0d bound with ACK PSN %06h, want %06h of its current session",
+        $sampled(
+            h_peer
+        ),
+        $sampled(
+            h_ack_psn
+        ),
+        $sampled(
+            want_psn
+        )
+    );
+
   // Sent events: exactly one for the first beat of each REQ frame, with the
   // peer, PSN and retransmit flag of its descriptor. REQ frames leave in the
   // order their descriptors were taken.
   localparam int SENT_DEPTH = 16;
-  logic          req_first;
-  logic [  32:0] sent_q     [SENT_DEPTH];
-  int            sent_wr;
-  int            sent_rd;
-  logic [  32:0] sent_head;
+  logic        req_first;
+  logic [32:0] sent_q    [SENT_DEPTH];
+  int          sent_wr;
+  int          sent_rd;
+  logic [32:0] sent_head;
 
   assign req_first = tx_first && (m_axis_tx_tdata[42*8+:2] == 2'd1);
   assign sent_head = sent_q[sent_rd%SENT_DEPTH];
@@ -386,5 +475,6 @@ endmodule
 
 bind mr_tx_arb mr_tx_arb_chk #(
     .DATA_W(DATA_W),
-    .NUM_PEERS(NUM_PEERS)
+    .NUM_PEERS(NUM_PEERS),
+    .OPEN_PSN(OPEN_PSN)
 ) u_tx_arb_chk (.*);

@@ -16,18 +16,22 @@ module mr_tx_arb_fv #(
     input wire [12:0] s_req_bytes,
     input wire        s_req_body_valid,
     input wire        m_axis_tx_tready,
+    input wire        peer_open_valid,
+    input wire [ 7:0] peer_open_index,
     input wire        pick
 );
 
   localparam integer DATA_W = 512;
   localparam integer ACK_BOUND = 16;
   localparam [8:0] ACK_WAIT = 9'd4;
+  localparam [23:0] OPEN_PSN = 24'h000001;
   localparam [1:0] TYPE_REQ = 2'd1;
   localparam [1:0] TYPE_RESP = 2'd2;
   localparam [1:0] TYPE_ACK = 2'd3;
 
   // Tie the header fields that no property reads to constants, which keeps
-  // the header queues out of the solver's way
+  // the header queues out of the solver's way. Every window read returns an
+  // ACK PSN of 0, and an open sets 1.
   wire [15:0] peer_epoch = 16'h0201;
   wire [47:0] peer_addr_mac = 48'h02_00_00_00_00_01;
   wire [31:0] peer_addr_ip = 32'h0a00_0001;
@@ -62,10 +66,13 @@ module mr_tx_arb_fv #(
 
   mr_tx_arb #(
       .DATA_W(DATA_W),
-      .NUM_PEERS(2)
+      .NUM_PEERS(2),
+      .OPEN_PSN(OPEN_PSN)
   ) dut (
       .clk(clk),
       .rst(rst),
+      .peer_open_valid(peer_open_valid),
+      .peer_open_index(peer_open_index),
       .cfg_node_id(8'd7),
       .cfg_mac(48'h02_00_00_00_00_07),
       .cfg_ip(32'h0a00_0007),
@@ -125,6 +132,7 @@ module mr_tx_arb_fv #(
   always @(*) begin
     if (!init && !rst) begin
       assume (ack_req_peer < 8'd2 && s_resp_peer < 8'd2 && s_req_peer < 8'd2);
+      assume (peer_open_index < 8'd2);
       assume (s_resp_bytes <= 13'd5120 && s_req_bytes <= 13'd5120);
       if (LIVE != 0) begin
         assume (m_axis_tx_tready && s_resp_body_valid && s_req_body_valid);
@@ -262,7 +270,8 @@ module mr_tx_arb_fv #(
   // Count the cycles from each ACK request to the next ACK first beat, leaving
   // out MAC stalls and waits for a body beat of the frame in progress
   wire stalled = (m_axis_tx_tvalid && !m_axis_tx_tready) ||
-      (!dut.first_beat && dut.out_ready && dut.need_body && !dut.body_valid);
+      (!dut.first_beat && dut.out_ready && dut.need_body && !dut.body_valid) ||
+      (dut.out_ready && dut.open_hold);
   wire ack_start = beat && !mac_in_frame && (beat_type == TYPE_ACK);
   wire [8:0] beats_left = {8'd0, dut.out_valid_reg} + (dut.first_beat ? 9'd0 :
       {1'b0, dut.frame_beats_m1_reg} + 9'd1 - {1'b0, dut.beat_reg});
@@ -297,6 +306,37 @@ module mr_tx_arb_fv #(
     prev_live  <= !rst;
     prev_stall <= m_axis_tx_tvalid && !m_axis_tx_tready;
     prev_beat  <= beat_seen;
+  end
+
+  // Follow the ACK state of each peer: a window read issued after the peer
+  // last opened has landed (0), or only the open has (OPEN_PSN). A read
+  // issued in or before the open cycle lands old state.
+  reg        rd_q_valid;
+  reg        rd_q_peer;
+  reg        rd_q_open;
+  reg  [1:0] state_known;
+  reg  [1:0] state_open;
+  wire       open_peer = peer_open_index[0];
+  wire       head_peer = dut.h_peer[0];
+  wire       rd_new = rd_q_valid && !rd_q_open && !(peer_open_valid && open_peer == rd_q_peer);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_q_valid  <= 1'b0;
+      state_known <= 2'b00;
+    end else begin
+      rd_q_valid <= 1'b1;
+      if (rd_new) begin
+        state_known[rd_q_peer] <= 1'b1;
+        state_open[rd_q_peer]  <= 1'b0;
+      end
+      if (peer_open_valid) begin
+        state_known[open_peer] <= 1'b1;
+        state_open[open_peer]  <= 1'b1;
+      end
+    end
+    rd_q_peer <= dut.ack_rd_peer[0];
+    rd_q_open <= peer_open_valid && (open_peer == dut.ack_rd_peer[0]);
   end
 
   // Classes of the build stages and the queues
@@ -370,6 +410,15 @@ module mr_tx_arb_fv #(
 
       // The next ACK frame starts within the frame in progress plus ACK_WAIT cycles
       if (ack_waiting && !ack_start && !stalled) assert (ack_left != 9'd0);
+
+      // No header binds for a peer in the cycle it opens. After the open a
+      // header carries the open state until a read issued after the open
+      // lands, then the read.
+      if (dut.take_head) assert (!(peer_open_valid && open_peer == head_peer));
+      if (dut.take_head && rd_new && rd_q_peer == head_peer)
+        assert (dut.h_ack_psn == 24'd0);
+        else if (dut.take_head && state_known[head_peer])
+          assert (dut.h_ack_psn == (state_open[head_peer] ? OPEN_PSN : 24'd0));
 
       // An ACK request is carried by an ACK frame to its peer in time
       if (LIVE != 0) assert (ack_wait <= ACK_BOUND);

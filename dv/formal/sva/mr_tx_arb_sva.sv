@@ -2,6 +2,7 @@
 module mr_tx_arb_sva #(
     parameter integer DATA_W = 512,
     parameter integer NUM_PEERS = 2,
+    parameter logic [23:0] OPEN_PSN = 24'd0,
     parameter integer BEATS_W = 14 - $clog2(DATA_W / 8),
     parameter integer ACK_BOUND = 400
 ) (
@@ -41,7 +42,14 @@ module mr_tx_arb_sva #(
     input logic [  BEATS_W-1:0] beat_reg,
     input logic [  BEATS_W-1:0] frame_beats_m1_reg,
     input logic                 m_sent_valid,
-    input logic [          7:0] m_sent_peer
+    input logic [          7:0] m_sent_peer,
+    input logic                 peer_open_valid,
+    input logic [          7:0] peer_open_index,
+    input logic [          7:0] ack_rd_peer,
+    input logic [         23:0] ack_rd_psn,
+    input logic [          7:0] h_peer,
+    input logic [         23:0] h_ack_psn,
+    input logic                 open_hold
 );
 
   localparam logic [1:0] TYPE_REQ = 2'd1;
@@ -177,7 +185,7 @@ module mr_tx_arb_sva #(
   int beats_left, ack_left;
 
   assign stalled = (m_axis_tx_tvalid && !m_axis_tx_tready) ||
-      (!first_beat && out_ready && need_body && !body_valid);
+      (!first_beat && out_ready && need_body && !body_valid) || (out_ready && open_hold);
   assign ack_start = beat && beat_index == 0 && m_axis_tx_tdata[42*8+:2] == TYPE_ACK;
   assign beats_left = int'(out_valid_reg) +
       (first_beat ? 0 : int'(frame_beats_m1_reg) + 1 - int'(beat_reg));
@@ -226,9 +234,74 @@ module mr_tx_arb_sva #(
     $error("tx arbiter: ACK frame later than the frame in progress plus %0d cycles", ACK_WAIT);
   end
 
+  // ACK state after an open: no header binds for a peer in the cycle it
+  // opens, and a later header carries OPEN_PSN until a read issued after the
+  // open lands, then the newest such read
+  logic                 rd_q_valid;
+  logic [          7:0] rd_q_peer;
+  logic                 rd_q_open;
+  logic                 rd_new;
+  logic [NUM_PEERS-1:0] state_known;
+  logic [         23:0] state_psn   [NUM_PEERS];
+  logic                 want_known;
+  logic [         23:0] want_psn;
+
+  assign rd_new = rd_q_valid && rd_q_peer < NUM_PEERS && !rd_q_open &&
+      !(peer_open_valid && peer_open_index == rd_q_peer);
+
+  always_comb begin
+    want_known = 1'b0;
+    want_psn   = 24'd0;
+    if (h_peer < NUM_PEERS) begin
+      if (rd_new && rd_q_peer == h_peer) begin
+        want_known = 1'b1;
+        want_psn   = ack_rd_psn;
+      end else begin
+        want_known = state_known[h_peer];
+        want_psn   = state_psn[h_peer];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_q_valid  <= 1'b0;
+      state_known <= '0;
+    end else begin
+      rd_q_valid <= 1'b1;
+      for (int q = 0; q < NUM_PEERS; q++) begin
+        if (peer_open_valid && peer_open_index == q) begin
+          state_known[q] <= 1'b1;
+          state_psn[q]   <= OPEN_PSN;
+        end else if (rd_new && rd_q_peer == q) begin
+          state_known[q] <= 1'b1;
+          state_psn[q]   <= ack_rd_psn;
+        end
+      end
+    end
+    rd_q_peer <= ack_rd_peer;
+    rd_q_open <= peer_open_valid && peer_open_index == ack_rd_peer;
+  end
+
+  a_open_hold :
+  assert property (take_head |-> !(peer_open_valid && peer_open_index == h_peer)) checks++;
+  else begin
+    failures++;
+    $error("tx arbiter: header to peer %0d bound in the cycle it opens", h_peer);
+  end
+
+  a_open_state :
+  assert property (take_head && want_known |-> h_ack_psn == want_psn) checks++;
+  else begin
+    failures++;
+    $error("tx arbiter: header to peer %0d bound with ACK PSN %06h, want %06h", h_peer, h_ack_psn,
+           want_psn);
+  end
+
 endmodule
 
 bind mr_tx_arb mr_tx_arb_sva #(
     .DATA_W(DATA_W),
-    .NUM_PEERS(NUM_PEERS)
+    .NUM_PEERS(NUM_PEERS),
+    .OPEN_PSN(OPEN_PSN)
 ) u_tx_arb_sva (.*);

@@ -1,7 +1,8 @@
 // TX arbiter testbench
 module tb_tx_arb #(
     parameter integer DATA_W = 512,
-    parameter integer NUM_PEERS = 32
+    parameter integer NUM_PEERS = 32,
+    parameter logic [23:0] OPEN_PSN = 24'hFFFFF0
 );
 
   localparam integer BEAT = DATA_W / 8;
@@ -24,6 +25,8 @@ module tb_tx_arb #(
   logic [           47:0] cfg_mac;
   logic [           31:0] cfg_ip;
   logic [           15:0] cfg_udp_port;
+  logic                   peer_open_valid;
+  logic [            7:0] peer_open_index;
   logic [8*NUM_PEERS-1:0] peer_epoch;
   logic [            7:0] peer_addr_index;
   logic [           47:0] peer_addr_mac;
@@ -71,10 +74,13 @@ module tb_tx_arb #(
 
   mr_tx_arb #(
       .DATA_W(DATA_W),
-      .NUM_PEERS(NUM_PEERS)
+      .NUM_PEERS(NUM_PEERS),
+      .OPEN_PSN(OPEN_PSN)
   ) dut (
       .clk(clk),
       .rst(rst),
+      .peer_open_valid(peer_open_valid),
+      .peer_open_index(peer_open_index),
       .cfg_node_id(cfg_node_id),
       .cfg_mac(cfg_mac),
       .cfg_ip(cfg_ip),
@@ -177,6 +183,23 @@ module tb_tx_arb #(
   bit resp_offer_history[longint];
   int unsigned update_peer[$];
   longint update_cycle[$];
+
+  // Sessions: the window of an opened peer restarts at OPEN_PSN with an
+  // empty SACK. Versions go on counting, and a frame offered after the open
+  // must carry a version of the new session.
+  logic [23:0] prev_base[NUM_PEERS];
+  int unsigned open_version[NUM_PEERS];
+  longint open_cycle[NUM_PEERS];
+  int unsigned opens = 0;
+  int unsigned after_open_frames = 0;
+
+  // Scheduled opens, ACK requests and sink restarts, by cycle
+  longint open_at = -1;
+  int unsigned open_peer = 0;
+  longint ack_at = -1;
+  int unsigned ack_at_peer = 0;
+  longint sink_on_at = -1;
+  bit reopen_traffic = 0;
 
   // Source and output models
   frame_t resp_accepted[$];
@@ -290,6 +313,9 @@ module tb_tx_arb #(
       ack_frames[p] = 0;
       ack_base[p] = 24'($urandom);
       sent_any[p] = 0;
+      prev_base[p] = 24'd0;
+      open_version[p] = 0;
+      open_cycle[p] = -1;
     end
   endtask
 
@@ -324,10 +350,40 @@ module tb_tx_arb #(
       ack_rd_psn  <= 'x;
       ack_rd_sack <= 'x;
     end
+    // Open the window as the arbiter sees the open, after the read of this cycle
+    if (!rst && peer_open_valid) begin
+      int unsigned op;
+      op = peer_open_index;
+      prev_base[op] = ack_base[op];
+      ack_version[op]++;
+      ack_base[op] = OPEN_PSN - 24'(ack_version[op]);
+      sack_history[op].push_back(64'd0);
+      open_version[op] = ack_version[op];
+      open_cycle[op]   = cycle;
+      opens++;
+    end
+    peer_open_valid <= 1'b0;
+    if (!rst && reopen_traffic && cycle % 150 == 0) begin
+      open_peer = $urandom_range(0, 3);
+      open_at = cycle;
+      ack_at_peer = open_peer;
+      ack_at = cycle + 20;
+    end
+    if (!rst && open_at >= 0 && cycle >= open_at) begin
+      peer_open_valid <= 1'b1;
+      peer_open_index <= 8'(open_peer);
+      open_at = -1;
+    end
     ack_req_valid <= 1'b0;
-    if (!rst && (directed_peer >= 0 || (traffic_on && $urandom_range(0, 99) < p_ack))) begin
+    if (!rst && (directed_peer >= 0 || (ack_at >= 0 && cycle >= ack_at) ||
+                 (traffic_on && $urandom_range(
+            0, 99
+        ) < p_ack))) begin
       int unsigned p;
-      if (directed_peer >= 0) begin
+      if (ack_at >= 0 && cycle >= ack_at) begin
+        p = ack_at_peer;
+        ack_at = -1;
+      end else if (directed_peer >= 0) begin
         p = directed_peer;
         directed_peer = -1;
         if (directed_order) directed_cycle = cycle + 1;
@@ -490,8 +546,28 @@ module tb_tx_arb #(
     check(rx_bytes[44] == cfg_node_id, "source node");
     check(rx_bytes[46] == peer_epoch[peer*8+:8], "session epoch");
     check(rx_bytes[47] == 0 && rx_bytes[63] == 0, "NAK code and index");
-    version = 24'(be(51, 3) - ack_base[peer]);
-    check(version <= ack_version[peer], $sformatf("ACK PSN of peer %0d ahead of the window", peer));
+    if (open_cycle[peer] >= 0 && first_offer_cycle <= open_cycle[peer]) begin
+      version = 24'(be(51, 3) - prev_base[peer]);
+      check(version < open_version[peer], $sformatf(
+            "ACK PSN of peer %0d, offered before its open, ahead of the old session", peer));
+    end else begin
+      version = 24'(be(51, 3) - ack_base[peer]);
+      if (open_cycle[peer] < 0) begin
+        check(version <= ack_version[peer], $sformatf(
+              "ACK PSN of peer %0d ahead of the window", peer));
+      end else begin
+        check(version >= open_version[peer] && version <= ack_version[peer], $sformatf(
+              "frame to peer %0d offered at %0d, after its open at %0d, carries ACK PSN %06h of the old session",
+              peer,
+              first_offer_cycle,
+              open_cycle[peer],
+              be(
+                  51, 3
+              )
+              ));
+        if (first_offer_cycle <= open_cycle[peer] + 8) after_open_frames++;
+      end
+    end
     if (version <= ack_version[peer]) begin
       check(be64(54, 8) == sack_history[peer][version], $sformatf(
             "SACK of peer %0d for ACK version %0d", peer, version));
@@ -534,7 +610,7 @@ module tb_tx_arb #(
 
     // Every frame carries the ACK fields of its peer, never older than those
     // of an earlier frame to that peer
-    if (version > covered[peer]) covered[peer] = version;
+    if (version > covered[peer] && version <= ack_version[peer]) covered[peer] = version;
     if (version <= ack_version[peer]) begin
       check(!sent_any[peer] || version >= sent_version[peer], $sformatf(
             "ACK version %0d to peer %0d after version %0d", version, peer, sent_version[peer]));
@@ -594,8 +670,10 @@ module tb_tx_arb #(
           sent_events++;
           if (m_sent_retx) sent_retx_events++;
           check(m_sent_peer == m_axis_tx_tdata[45*8+:8], "peer of the sent event");
-          check(m_sent_psn == {m_axis_tx_tdata[48*8+:8], m_axis_tx_tdata[49*8+:8],
-                               m_axis_tx_tdata[50*8+:8]}, "PSN of the sent event");
+          check(
+              m_sent_psn == {m_axis_tx_tdata[48*8+:8], m_axis_tx_tdata[49*8+:8],
+                               m_axis_tx_tdata[50*8+:8]},
+              "PSN of the sent event");
           check(req_accepted.size() != 0 && m_sent_retx == req_accepted[0].retx,
                 "retransmit flag of the sent event");
         end
@@ -677,7 +755,8 @@ module tb_tx_arb #(
           last_end_cycle = cycle;
         end
       end
-      m_axis_tx_tready <= ($urandom_range(0, 99) < p_ready);
+      if (sink_on_at >= 0 && cycle < sink_on_at) m_axis_tx_tready <= 1'b0;
+      else m_axis_tx_tready <= ($urandom_range(0, 99) < p_ready);
     end
   end
 
@@ -742,6 +821,52 @@ module tb_tx_arb #(
     end
   endtask
 
+  // Queue short frames to one peer behind a stopped sink, then open the peer
+  // again around the cycle the sink restarts, from two cycles before to three
+  // after, with an ACK request to it a few cycles before the open. Frames
+  // offered after the open must carry the new session's state.
+  task automatic reopen_case(input int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      int unsigned peer;
+      int lead;
+      int ack_lead;
+      int n;
+      peer = $urandom_range(0, NUM_PEERS - 1);
+      lead = r % 6 - 2;
+      ack_lead = (r / 6) % 6;
+      sink_on_at = cycle + 100000;
+      fixed_peer = peer;
+      fixed_bytes = 16;
+      p_ack = 0;
+      p_req = 100;
+      p_resp = (r % 2 == 0) ? 0 : 100;
+      traffic_on = 1;
+      n = 0;
+      while (req_accepted.size() + resp_accepted.size() < 5 && n < 200) begin
+        @(posedge clk);
+        n++;
+      end
+      traffic_on = 0;
+      repeat (8) @(posedge clk);
+      check(req_accepted.size() + resp_accepted.size() >= 5, $sformatf(
+            "%0d headers taken behind the stopped sink", req_accepted.size() + resp_accepted.size()
+            ));
+      open_peer = peer;
+      open_at = cycle + 8;
+      sink_on_at = cycle + 8 - lead;
+      if (ack_lead != 0) begin
+        ack_at_peer = peer;
+        ack_at = cycle + 8 - ack_lead;
+      end
+      p_ready = 100;
+      repeat (12) @(posedge clk);
+      drain();
+      sink_on_at = -1;
+    end
+    fixed_peer  = -1;
+    fixed_bytes = 0;
+  endtask
+
   task automatic run_phase(input string name, input int cycles);
     $display("tx_arb: phase %s, %0d cycles", name, cycles);
     traffic_on = 1;
@@ -781,9 +906,10 @@ module tb_tx_arb #(
         counted[TYPE_REQ] == frames_out[TYPE_REQ] && counted[TYPE_RESP] == frames_out[TYPE_RESP] &&
           counted[TYPE_ACK] == frames_out[TYPE_ACK],
         $sformatf("%s: frame counters", name));
-    $display("tx_arb: %s done, frames REQ %0d (%0d sent again) RESP %0d ACK %0d, ACK requests coalesced %0d",
-             name, frames_out[TYPE_REQ], sent_retx_events, frames_out[TYPE_RESP],
-             frames_out[TYPE_ACK], coalesced);
+    $display(
+        "tx_arb: %s done, frames REQ %0d (%0d sent again) RESP %0d ACK %0d, ACK requests coalesced %0d",
+        name, frames_out[TYPE_REQ], sent_retx_events, frames_out[TYPE_RESP], frames_out[TYPE_ACK],
+        coalesced);
   endtask
 
   initial begin
@@ -797,6 +923,8 @@ module tb_tx_arb #(
       peer_epoch[p*8+:8] = 8'($urandom);
     end
     throttle = 1'b0;
+    peer_open_valid = 1'b0;
+    peer_open_index = '0;
     ack_req_peer = '0;
     s_resp_peer = '0;
     s_resp_psn = '0;
@@ -919,6 +1047,27 @@ module tb_tx_arb #(
     $display(
         "tx_arb: stale headers: %0d REQ frames built before the window advanced, %0d sent after it",
         stale_built, fresh_frames);
+
+    // Reopened peers
+    $display("tx_arb: phase reopen");
+    reopen_case(36);
+    final_checks("reopen");
+
+    // Peers opened again under random traffic
+    p_ack = 10;
+    p_resp = 20;
+    p_req = 30;
+    p_ready = 70;
+    max_bytes = 256;
+    reopen_traffic = 1;
+    run_phase("reopen traffic", 3000);
+    reopen_traffic = 0;
+    drain();
+    final_checks("reopen traffic");
+    check(after_open_frames >= 36, $sformatf(
+          "%0d frames offered in the eight cycles after an open", after_open_frames));
+    $display("tx_arb: reopen: %0d opens, %0d frames offered in the eight cycles after one", opens,
+             after_open_frames);
 
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d of %0d checks failed", errors, checks);
