@@ -514,6 +514,12 @@ holds another sequence number. The record then passes the read engine
 without a memory read. Descriptors are
 freed when the frame has been sent.
 
+``peer_resp_busy`` marks a peer while the store holds descriptors of it,
+while the setup works on one of its jobs, and while one of its duplicate
+jobs waits in the job queue or the queue of built frames. The last term is
+needed because a duplicate whose records were all dropped holds no
+descriptor. The setup's part is registered before it leaves the builder.
+
 ``mr_resp_build`` connects these modules and holds the RESP buffer banks and
 the frame offer and body stream:
 

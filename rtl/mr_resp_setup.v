@@ -478,6 +478,30 @@ module mr_resp_setup #(
   assign m_blt_dup = blt_head[MR_REC_CNT_W];
   assign m_blt_free = blt_head[MR_REC_CNT_W-1:0];
 
+  // Count the duplicate jobs of each peer from the job queue to their built
+  // entry. The store marks a peer busy only while it holds descriptors, and a
+  // duplicate whose records were all dropped holds none.
+  localparam integer DCNT_W = POOL_W + 2;
+  localparam [NUM_PEERS-1:0] PEER_ONE = {{(NUM_PEERS - 1) {1'b0}}, 1'b1};
+  wire dup_join = jq_push && s_job_dup;
+  wire dup_leave = m_blt_valid && m_blt_ready && m_blt_dup;
+  wire [NUM_PEERS-1:0] join_hot = dup_join ? PEER_ONE << s_job_peer[PEER_W-1:0] : {NUM_PEERS{1'b0}};
+  wire [NUM_PEERS-1:0] leave_hot = dup_leave ? PEER_ONE << m_blt_peer[PEER_W-1:0] :
+      {NUM_PEERS{1'b0}};
+  reg [NUM_PEERS*DCNT_W-1:0] dup_count_reg;
+  integer d;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dup_count_reg <= {(NUM_PEERS * DCNT_W) {1'b0}};
+    end else begin
+      for (d = 0; d < NUM_PEERS; d = d + 1) begin
+        dup_count_reg[d*DCNT_W+:DCNT_W] <= dup_count_reg[d*DCNT_W+:DCNT_W] +
+            {{(DCNT_W - 1) {1'b0}}, join_hot[d]} - {{(DCNT_W - 1) {1'b0}}, leave_hot[d]};
+      end
+    end
+  end
+
   // Busy and idle. The busy vector is registered because the register file
   // reads it in another unit, and the peer decoder has a high fan-out. It
   // follows the job a cycle late, while the stored descriptors of the job
@@ -487,7 +511,8 @@ module mr_resp_setup #(
 
   always @(*) begin
     for (n = 0; n < NUM_PEERS; n = n + 1) begin
-      busy[n] = (set_state_reg != SET_IDLE) && job_pidx == n[PEER_W-1:0];
+      busy[n] = ((set_state_reg != SET_IDLE) && job_pidx == n[PEER_W-1:0]) ||
+          (dup_count_reg[n*DCNT_W+:DCNT_W] != {DCNT_W{1'b0}});
     end
   end
 

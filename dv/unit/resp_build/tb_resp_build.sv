@@ -608,6 +608,53 @@ module tb_resp_build;
     check(drops_seen == 2, "no drop after the pool drained");
     $display("phase 3 done: %0d frames received, %0d jobs dropped", frames_received, drops_seen);
 
+    // A duplicate whose records all find the pool full waits in the job queue
+    // behind frames held from TX. Its peer must stay busy until it leaves.
+    $display("phase 3d: dropped duplicate queued behind held frames");
+    begin
+      automatic int quiet_peer = 0;
+      automatic int drops_before = drops_seen;
+      automatic int idle_cycles = 0;
+      automatic Job d;
+      while (quiet_peer inside {peers}) quiet_peer++;
+      frame_hold = 1'b1;
+      for (int n = 0; n < 8; n++) begin
+        automatic Job j = make_job(peers[n%6], 8);
+        while (j.gets.size() < 8) begin
+          automatic Get g = new();
+          g.length = $urandom_range(1, 64);
+          g.raddr  = pick_address(g.length);
+          g.rkey   = 16'($urandom);
+          g.slot   = 16'($urandom_range(0, (1 << SLOT_W) - 1));
+          j.gets.push_back(g);
+        end
+        j.dup = 1'b1;
+        dup_outstanding += j.gets.size();
+        send_job(j, 1'b1);
+      end
+      send_original(peers[0], 1);
+      d = make_job(quiet_peer, 3);
+      d.dup = 1'b1;
+      send_job(d, 1'b0);
+      repeat (2) @(posedge clk);
+      for (int n = 0; n < 200; n++) begin
+        if (!peer_resp_busy[quiet_peer]) idle_cycles++;
+        @(posedge clk);
+      end
+      check(idle_cycles == 0, $sformatf(
+            "peer %0d with a dropped duplicate in the job queue was idle %0d of 200 cycles",
+            quiet_peer,
+            idle_cycles
+            ));
+      check(drops_seen == drops_before, "the queued duplicate waits behind the held frames");
+      frame_hold = 1'b0;
+      wait_drained();
+      check(drops_seen == drops_before + 1, $sformatf(
+            "the duplicate dropped once the frames left (%0d drops)", drops_seen - drops_before));
+      $display("phase 3d done: peer %0d idle %0d of 200 cycles with its job queued", quiet_peer,
+               idle_cycles);
+    end
+
     // TX held while every source uses its whole credit in one-record jobs
     $display("phase 3b: TX held, %0d one-record jobs from 8 sources", 8 * RESP_CREDIT);
     frame_hold = 1'b1;
