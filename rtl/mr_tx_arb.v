@@ -558,14 +558,13 @@ module mr_tx_arb #(
   reg [DATA_W/8-1:0] last_keep;
 
   wire first_beat = (beat_reg == {BEATS_W{1'b0}});
-  wire head_valid = !first_beat || next_valid;
   wire out_ready = !out_valid_reg || m_axis_tx_tready;
 
   // Hold the first beat of a frame for a peer in the cycle the peer opens,
   // because both its kept state and the read in flight are still the old
   // session's. The next cycle binds the open state.
   wire open_hold = first_beat && peer_open_valid && (peer_open_index == h_peer);
-  wire out_go = out_ready && head_valid && !open_hold;
+  wire head_valid = !first_beat || (next_valid && !open_hold);
   wire [1:0] frame_type = first_beat ? next_type : frame_type_reg;
   wire [BEATS_W-1:0] frame_body_beats = first_beat ? h_body_beats : frame_body_beats_reg;
   wire [BEAT_LOG2-1:0] frame_last_bytes_m1 = first_beat ? h_last_bytes_m1 : frame_last_bytes_m1_reg;
@@ -577,15 +576,15 @@ module mr_tx_arb #(
   wire from_req = (frame_type == TYPE_REQ);
   wire body_valid = (from_resp && s_resp_body_valid) || (from_req && s_req_body_valid);
   wire [DATA_W-1:0] body_data = from_resp ? s_resp_body_data : s_req_body_data;
-  wire load = out_go && (!wait_body || body_valid);
+  wire load = out_ready && head_valid && (!wait_body || body_valid);
   wire take_body = load && need_body;
   wire take_head = load && first_beat;
 
   assign ack_leave = take_head && (next_type == TYPE_ACK);
   assign resp_leave = take_head && (next_type == TYPE_RESP);
   assign req_leave = take_head && (next_type == TYPE_REQ);
-  assign s_resp_body_ready = out_go && need_body && from_resp;
-  assign s_req_body_ready = out_go && need_body && from_req;
+  assign s_resp_body_ready = out_ready && head_valid && need_body && from_resp;
+  assign s_req_body_ready = out_ready && head_valid && need_body && from_req;
 
   always @(posedge clk) begin
     if (take_head) begin
