@@ -612,11 +612,16 @@ module tb_resp_build;
     // behind frames held from TX. Its peer must stay busy until it leaves.
     $display("phase 3d: dropped duplicate queued behind held frames");
     begin
-      automatic int quiet_peer = 0;
+      automatic int quiet_peer;
       automatic int drops_before = drops_seen;
       automatic int idle_cycles = 0;
       automatic Job d;
-      while (quiet_peer inside {peers}) quiet_peer++;
+      quiet_peer = -1;
+      for (int c = 0; c < NUM_PEERS && quiet_peer < 0; c++) begin
+        automatic bit used = 1'b0;
+        foreach (peers[k]) if (peers[k] == c) used = 1'b1;
+        if (!used) quiet_peer = c;
+      end
       frame_hold = 1'b1;
       for (int n = 0; n < 8; n++) begin
         automatic Job j = make_job(peers[n%6], 8);
