@@ -537,6 +537,12 @@ holds another sequence number. The record then passes the read engine
 without a memory read. Descriptors are
 freed when the frame has been sent.
 
+``peer_resp_busy`` marks a peer while the store holds descriptors of it,
+while the setup works on one of its jobs, and while one of its duplicate
+jobs waits in the job queue or the queue of built frames. The last term is
+needed because a duplicate whose records were all dropped holds no
+descriptor. The setup's part is registered before it leaves the builder.
+
 ``mr_resp_build`` connects these modules and holds the RESP buffer banks and
 the frame offer and body stream:
 
@@ -602,6 +608,17 @@ every frame carries ACK fields at least as new as those of any earlier
 frame to its peer, even when it leaves after a newer ACK frame. The fields
 follow the IPv4 header and the UDP checksum is zero, so the late write
 changes no checksum.
+
+An open (``peer_open_*``) writes ``OPEN_PSN`` and an empty SACK bitmap to
+the peer's register, the state in which the receive window opens at the end
+of the same cycle. A read issued in the open cycle, or landing in it, still
+returns the old session's state, so it is neither written to the register
+nor passed straight to a header. A frame to the opening peer does not load
+its first beat in the open cycle, which costs that cycle. Every first beat
+offered to the MAC after the open cycle therefore carries the new session's
+state, including frames built or queued before the open. A first beat that
+was already offered in the open cycle stays unchanged until the MAC takes
+it, as the stream requires.
 
 Each REQ descriptor carries ``s_req_retx`` through the build stages and
 the queue. When the MAC takes the first beat of a REQ frame, ``m_sent_*``
