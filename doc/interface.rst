@@ -489,8 +489,9 @@ Every frame carries the ACK PSN and SACK bitmap of the sender's receive
 window for the destination, and the THROTTLE flag of the sender's RX buffer.
 While the destination stays open, the ACK PSN of a frame is never behind
 that of an earlier frame to it, modulo 2\ :sup:`24`. Once a peer goes UP,
-every frame that leaves for it, including one formed or queued earlier,
-carries the state of the new session's receive window.
+every frame for it whose first beat is offered after that cycle, including
+one formed or queued earlier, carries the state of the new session's receive
+window.
 
 Operation
 ---------
