@@ -1334,6 +1334,30 @@ package mr_tb_pkg;
   int mem_ready_pct[MAX_NODES];
   int mem_valid_pct[MAX_NODES];
   bit mem_hold_b[MAX_NODES];
+
+  // Holds per 64-byte line: B responses and read data wait until the cycle given
+  longint unsigned mem_hold_b_line[MAX_NODES][longint unsigned];
+  longint unsigned mem_hold_r_line[MAX_NODES][longint unsigned];
+
+  // Random extra latency of each burst, up to this many cycles
+  int mem_jitter[MAX_NODES];
+
+  // Order of AXI accesses at each memory model, logged while enabled
+  localparam int MEM_AR = 0;
+  localparam int MEM_R = 1;
+  localparam int MEM_AW = 2;
+  localparam int MEM_W = 3;
+  localparam int MEM_B = 4;
+
+  typedef struct {
+    longint unsigned cycle;
+    int kind;
+    longint unsigned line;
+    int beats;
+  } mem_event_t;
+
+  bit mem_log_on[MAX_NODES];
+  mem_event_t mem_log[MAX_NODES][$];
   int mac_tx_ready_pct[MAX_NODES];
   int mac_rx_valid_pct[MAX_NODES];
   bit mac_rx_gate[MAX_NODES];

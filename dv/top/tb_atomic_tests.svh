@@ -711,3 +711,547 @@ task automatic test_atomic_mix();
   end
   check_counters("atomic_mix");
 endtask
+
+//----------------------------------------------------------------------------
+// Atomic locks
+//----------------------------------------------------------------------------
+localparam int ATOMICS_HELD = 8;
+localparam longint unsigned LOCK_BASE = 64'h0000_0045_0000_0000;
+localparam longint unsigned HOLD_FOREVER = 64'hFFFF_FFFF_FFFF_FFFF;
+localparam int PASS_WAIT = 6000;
+
+longint unsigned lock_words[$];
+
+// Lock of a word: the XOR of the 6-bit groups of RADDR[63:3], the last group padded with zeros
+function automatic int lock_index(longint unsigned addr);
+  bit [5:0] index = 0;
+  longint unsigned rest = addr >> 3;
+  for (int g = 0; g < 11; g++) begin
+    index ^= rest[5:0];
+    rest = rest >> 6;
+  end
+  return int'(index);
+endfunction
+
+// Check the lock index on addresses worked out by hand
+function automatic void check_lock_index();
+  longint unsigned addrs[8] = '{
+      64'h0, 64'h8, 64'h1F8, 64'h200, 64'h208, 64'h8000_0000_0000_0000,
+      64'h4000_0000_0000_0000, 64'h0000_0044_0000_0000
+  };
+  int locks[8] = '{0, 1, 63, 1, 0, 1, 32, 34};
+  foreach (addrs[i])
+  check(lock_index(addrs[i]) == locks[i], $sformatf(
+        "lock index of %h is %0d, expected %0d", addrs[i], lock_index(addrs[i]), locks[i]));
+endfunction
+
+// A word in a 4 KB block of its own, with random bits in RADDR[11:9], that maps to a lock
+function automatic longint unsigned word_on_lock(int lock, int block);
+  longint unsigned addr = LOCK_BASE + (longint'(block) << 12) + (longint'($urandom_range(7)) << 9);
+  bit [5:0] low = 6'(lock) ^ 6'(lock_index(addr));
+  addr = addr | (longint'(low) << 3);
+  check(lock_index(addr) == lock, $sformatf("word %h maps to lock %0d", addr, lock));
+  return addr;
+endfunction
+
+// Distinct random locks
+function automatic void pick_locks(int count, ref int locks[$]);
+  locks.delete();
+  while (locks.size() < count) begin
+    int lock = $urandom_range(63);
+    bit seen = 0;
+    foreach (locks[i]) if (locks[i] == lock) seen = 1;
+    if (!seen) locks.push_back(lock);
+  end
+endfunction
+
+function automatic longint unsigned random_word();
+  return {$urandom, $urandom};
+endfunction
+
+function automatic longint unsigned line_of(wqe w);
+  return w.raddr >> 6;
+endfunction
+
+// Index of the first logged access of a kind to a line, from an index on, or -1
+function automatic int find_access(int node, int kind, longint unsigned line, int from);
+  for (int i = from; i < mem_log[node].size(); i++)
+  if (mem_log[node][i].kind == kind && mem_log[node][i].line == line) return i;
+  return -1;
+endfunction
+
+function automatic int count_accesses(int node, int kind, longint unsigned line);
+  int count = 0;
+  foreach (mem_log[node][i]) if (mem_log[node][i].kind == kind && mem_log[node][i].line == line)
+      count++;
+  return count;
+endfunction
+
+// Wait until a line has seen a number of accesses of a kind
+task automatic wait_access(int node, int kind, longint unsigned line, int count, int limit);
+  longint unsigned start = net.cycle;
+  while (count_accesses(node, kind, line) < count && net.cycle - start < limit) hosts[node].cycles(8);
+endtask
+
+function automatic string access_name(int kind);
+  case (kind)
+    MEM_AR: return "read address";
+    MEM_R: return "read data";
+    MEM_AW: return "write address";
+    MEM_W: return "write data";
+    default: return "write response";
+  endcase
+endfunction
+
+// An atomic passing a held lock reads and writes its word before a cycle
+function automatic void check_passed(string label, int node, wqe w, longint unsigned released);
+  int read = find_access(node, MEM_AR, line_of(w), 0);
+  int written = find_access(node, MEM_W, line_of(w), 0);
+  check(read >= 0 && mem_log[node][read].cycle < released, $sformatf(
+        "%s: atomic on word %h (lock %0d) read before the release at cycle %0d (%0d)",
+        label,
+        w.raddr,
+        lock_index(w.raddr),
+        released,
+        read >= 0 ? longint'(mem_log[node][read].cycle) : -1
+        ));
+  check(written >= 0 && mem_log[node][written].cycle < released, $sformatf(
+        "%s: atomic on word %h (lock %0d) written before the release at cycle %0d (%0d)",
+        label,
+        w.raddr,
+        lock_index(w.raddr),
+        released,
+        written >= 0 ? longint'(mem_log[node][written].cycle) : -1
+        ));
+endfunction
+
+// Atomics of one lock, in their expected order, each reading its word only after the one
+// before it finished: at its B response, or at its read data for a CAS that writes nothing
+function automatic void check_lock_order(string label, int node, wqe order[$], bit writes[$]);
+  int last_read[longint unsigned];
+  int reads[longint unsigned];
+  int writes_seen[longint unsigned];
+  longint unsigned finished = 0;
+  int lock = lock_index(order[0].raddr);
+  foreach (order[k]) begin
+    longint unsigned line = line_of(order[k]);
+    int read, data, written, response;
+    check(lock_index(order[k].raddr) == lock, $sformatf(
+          "%s: atomic %0d of the lock %0d order is on the lock", label, k, lock));
+    if (!reads.exists(line)) begin
+      reads[line] = 0;
+      writes_seen[line] = 0;
+      last_read[line] = -1;
+    end
+    reads[line]++;
+    if (writes[k]) writes_seen[line]++;
+    read = find_access(node, MEM_AR, line, last_read[line] + 1);
+    if (read < 0) begin
+      check(0, $sformatf("%s: lock %0d atomic %0d on word %h was never read", label, lock, k,
+                         order[k].raddr));
+      return;
+    end
+    last_read[line] = read;
+    data = find_access(node, MEM_R, line, read + 1);
+    written = writes[k] ? find_access(node, MEM_W, line, read + 1) : -1;
+    response = written >= 0 ? find_access(node, MEM_B, line, written + 1) : -1;
+    if (k > 0)
+      check(mem_log[node][read].cycle > finished, $sformatf(
+            "%s: lock %0d atomic %0d on word %h read at cycle %0d, before atomic %0d finished at %0d",
+            label,
+            lock,
+            k,
+            order[k].raddr,
+            mem_log[node][read].cycle,
+            k - 1,
+            finished
+            ));
+    check(data >= 0 && (!writes[k] || response >= 0), $sformatf(
+          "%s: lock %0d atomic %0d on word %h has its read data%s", label, lock, k, order[k].raddr,
+          writes[k] ? ", write and B response" : ""));
+    if (data < 0 || (writes[k] && response < 0)) return;
+    finished = writes[k] ? mem_log[node][response].cycle : mem_log[node][data].cycle;
+  end
+
+  // No other access to the words
+  foreach (reads[line]) begin
+    check(count_accesses(node, MEM_AR, line) == reads[line] &&
+          count_accesses(node, MEM_AW, line) == writes_seen[line], $sformatf(
+          "%s: word line %h read %0d and written %0d times, expected %0d and %0d",
+          label,
+          line * 64,
+          count_accesses(
+              node, MEM_AR, line
+          ),
+          count_accesses(
+              node, MEM_AW, line
+          ),
+          reads[line],
+          writes_seen[line]
+          ));
+  end
+endfunction
+
+function automatic void print_accesses(int node, longint unsigned lines[$]);
+  bit shown[longint unsigned];
+  foreach (lines[j]) shown[lines[j]] = 1;
+  foreach (mem_log[node][i])
+  if (shown.exists(mem_log[node][i].line))
+    $display("  cycle %0d: %s of line %h", mem_log[node][i].cycle, access_name(mem_log[node][i].kind
+             ), mem_log[node][i].line * 64);
+endfunction
+
+function automatic void start_log(int node);
+  mem_log[node].delete();
+  mem_hold_b_line[node].delete();
+  mem_hold_r_line[node].delete();
+  mem_log_on[node] = 1;
+endfunction
+
+// One source: the B response of the first atomic on lock L is held, and the atomics queued
+// behind it on other locks go ahead
+task automatic pass_lock_one_source(int src, int responder);
+  string label = "atomic_pass_lock one source";
+  int locks[$];
+  longint unsigned words[6];
+  longint unsigned start[6];
+  longint unsigned add[8];
+  longint unsigned swap = random_word();
+  longint unsigned released;
+  wqe list[$];
+  wqe lock_l[$];
+  wqe lock_m[$];
+  bit writes[$];
+  int passed;
+
+  // Words: 0 and 1 on lock L, 2 on P, 3 on Q, 4 and 5 on M
+  pick_locks(4, locks);
+  words[0] = word_on_lock(locks[0], 0);
+  words[1] = word_on_lock(locks[0], 1);
+  words[2] = word_on_lock(locks[1], 2);
+  words[3] = word_on_lock(locks[2], 3);
+  words[4] = word_on_lock(locks[3], 4);
+  words[5] = word_on_lock(locks[3], 5);
+  foreach (words[i]) start[i] = add_word(responder, words[i], random_word()).start_value;
+  foreach (add[i]) add[i] = 64'($urandom_range(1000, 1));
+  $display("[%0t] %s: lock L %0d, P %0d, Q %0d, M %0d, words %p", $time, label, locks[0],
+           locks[1], locks[2], locks[3], words);
+
+  // Ring order, with the results of lock order L: 0, 2, 4, 7 and M: 5, 6
+  list.push_back(expect_result(make_fadd(src, responder, words[0], add[0]), start[0]));
+  list.push_back(expect_result(make_fadd(src, responder, words[2], add[1]), start[2]));
+  list.push_back(expect_result(make_cas(src, responder, words[0], start[0], swap),
+                               start[0] + add[0]));
+  list.push_back(expect_result(make_cas(src, responder, words[3], start[3], swap), start[3]));
+  list.push_back(expect_result(make_fadd(src, responder, words[1], add[4]), start[1]));
+  list.push_back(expect_result(make_fadd(src, responder, words[4], add[5]), start[4]));
+  list.push_back(expect_result(make_fadd(src, responder, words[5], add[6]), start[5]));
+  list.push_back(expect_result(make_cas(src, responder, words[0], start[0] + add[0], swap),
+                               start[0] + add[0]));
+
+  start_log(responder);
+  mem_hold_b_line[responder][line_of(list[0])] = HOLD_FOREVER;
+  post_all(src, list);
+
+  // Atomics 1, 3 and 5 arrive with fewer than 8 held and are first on their locks
+  wait_access(responder, MEM_W, line_of(list[1]), 1, PASS_WAIT);
+  wait_access(responder, MEM_W, line_of(list[3]), 1, PASS_WAIT);
+  wait_access(responder, MEM_W, line_of(list[5]), 1, PASS_WAIT);
+  hosts[src].cycles(2000);
+  passed = 0;
+  foreach (list[i]) if (i % 2 == 1 && i < 7 && count_accesses(responder, MEM_W, line_of(list[i])) > 0)
+      passed++;
+  $display("[%0t] %s: %0d of 3 atomics on other locks written with the B response of lock L held",
+           $time, label, passed);
+  released = net.cycle;
+  mem_hold_b_line[responder].delete();
+  finish_atomic_episode(label);
+
+  check_passed(label, responder, list[1], released);
+  check_passed(label, responder, list[3], released);
+  check_passed(label, responder, list[5], released);
+  lock_l = '{list[0], list[2], list[4], list[7]};
+  writes = '{1, 0, 1, 1};
+  check_lock_order(label, responder, lock_l, writes);
+  lock_m = '{list[5], list[6]};
+  writes = '{1, 1};
+  check_lock_order(label, responder, lock_m, writes);
+  lock_m = '{list[1]};
+  writes = '{1};
+  check_lock_order(label, responder, lock_m, writes);
+  lock_m = '{list[3]};
+  check_lock_order(label, responder, lock_m, writes);
+  if (errors_seen > 0) begin
+    longint unsigned lines[$];
+    foreach (list[i]) lines.push_back(line_of(list[i]));
+    print_accesses(responder, lines);
+  end
+endtask
+
+// Two sources: a held atomic from the first, then atomics of both on its lock and on others
+task automatic pass_lock_two_sources(int first, int second, int responder);
+  string label = "atomic_pass_lock two sources";
+  int locks[$];
+  longint unsigned words[4];
+  longint unsigned start[4];
+  longint unsigned add[6];
+  longint unsigned swap = random_word();
+  longint unsigned released;
+  wqe batch[$];
+  wqe slow;
+  wqe from_second[$];
+  wqe from_first[$];
+  wqe lock_l[$];
+  wqe single[$];
+  bit writes[$];
+
+  // Words: 0 and 1 on lock L, 2 on P, 3 on Q
+  pick_locks(3, locks);
+  words[0] = word_on_lock(locks[0], 8);
+  words[1] = word_on_lock(locks[0], 9);
+  words[2] = word_on_lock(locks[1], 10);
+  words[3] = word_on_lock(locks[2], 11);
+  foreach (words[i]) start[i] = add_word(responder, words[i], random_word()).start_value;
+  foreach (add[i]) add[i] = 64'($urandom_range(1000, 1));
+  $display("[%0t] %s: lock L %0d, P %0d, Q %0d, words %p", $time, label, locks[0], locks[1],
+           locks[2], words);
+  start_log(responder);
+  mem_hold_b_line[responder][words[0]>>6] = HOLD_FOREVER;
+
+  // Lock L serves, in arrival order: slow, second's 0 and 1, first's 0 and 1
+  slow = expect_result(make_fadd(first, responder, words[0], add[0]), start[0]);
+  batch.push_back(slow);
+  post_all(first, batch);
+  wait_access(responder, MEM_W, words[0] >> 6, 1, PASS_WAIT);
+
+  from_second.push_back(expect_result(make_fadd(second, responder, words[0], add[1]),
+                                      start[0] + add[0]));
+  from_second.push_back(expect_result(make_fadd(second, responder, words[1], add[2]), start[1]));
+  from_second.push_back(expect_result(make_fadd(second, responder, words[2], add[3]), start[2]));
+  post_all(second, from_second);
+  wait_access(responder, MEM_W, words[2] >> 6, 1, PASS_WAIT);
+
+  from_first.push_back(expect_result(make_fadd(first, responder, words[1], add[4]),
+                                     start[1] + add[2]));
+  from_first.push_back(expect_result(make_cas(first, responder, words[0], start[0] + add[0] + add[1
+                                              ], swap), start[0] + add[0] + add[1]));
+  from_first.push_back(expect_result(make_fadd(first, responder, words[3], add[5]), start[3]));
+  post_all(first, from_first);
+  wait_access(responder, MEM_W, words[3] >> 6, 1, PASS_WAIT);
+  hosts[first].cycles(2000);
+  released = net.cycle;
+  mem_hold_b_line[responder].delete();
+  finish_atomic_episode(label);
+
+  check_passed(label, responder, from_second[2], released);
+  check_passed(label, responder, from_first[2], released);
+  lock_l = '{slow, from_second[0], from_second[1], from_first[0], from_first[1]};
+  writes = '{1, 1, 1, 1, 1};
+  check_lock_order(label, responder, lock_l, writes);
+  writes = '{1};
+  single = '{from_second[2]};
+  check_lock_order(label, responder, single, writes);
+  single = '{from_first[2]};
+  check_lock_order(label, responder, single, writes);
+  if (errors_seen > 0) begin
+    longint unsigned lines[$];
+    foreach (words[i]) lines.push_back(words[i] >> 6);
+    print_accesses(responder, lines);
+  end
+endtask
+
+// Eight atomics held on one lock: a ninth on another lock waits until one of them finishes
+task automatic pass_lock_held_limit(int src, int responder);
+  string label = "atomic_pass_lock eight held";
+  int locks[$];
+  longint unsigned words[3];
+  longint unsigned start[3];
+  longint unsigned total[2];
+  longint unsigned released_first;
+  longint unsigned released_second;
+  longint unsigned ninth_read;
+  wqe list[$];
+  wqe lock_l[$];
+  wqe single[$];
+  bit writes[$];
+
+  // Words: 0 and 1 on lock L, 2 on P
+  pick_locks(2, locks);
+  words[0] = word_on_lock(locks[0], 16);
+  words[1] = word_on_lock(locks[0], 17);
+  words[2] = word_on_lock(locks[1], 18);
+  foreach (words[i]) start[i] = add_word(responder, words[i], random_word()).start_value;
+  $display("[%0t] %s: lock L %0d, P %0d, words %p", $time, label, locks[0], locks[1], words);
+
+  // Eight FADDs on lock L alternate between its words, then one on lock P
+  total[0] = start[0];
+  total[1] = start[1];
+  for (int i = 0; i < ATOMICS_HELD; i++) begin
+    longint unsigned add = 64'($urandom_range(1000, 1));
+    list.push_back(expect_result(make_fadd(src, responder, words[i%2], add), total[i%2]));
+    total[i%2] += add;
+  end
+  list.push_back(expect_result(make_fadd(src, responder, words[2], 64'($urandom_range(1000, 1))),
+                               start[2]));
+  start_log(responder);
+  mem_hold_b_line[responder][words[0]>>6] = HOLD_FOREVER;
+  post_all(src, list);
+
+  // The ninth waits while the first FADD's B response is held
+  wait_access(responder, MEM_W, words[0] >> 6, 1, PASS_WAIT);
+  hosts[src].cycles(3000);
+  check(count_accesses(responder, MEM_AR, words[2] >> 6) == 0, $sformatf(
+        "%s: the ninth atomic waits while %0d are held", label, ATOMICS_HELD));
+
+  // Hold the second FADD's B response and release the first: the ninth goes ahead
+  mem_hold_b_line[responder][words[1]>>6] = HOLD_FOREVER;
+  released_first = net.cycle;
+  mem_hold_b_line[responder].delete(words[0] >> 6);
+  wait_access(responder, MEM_W, words[2] >> 6, 1, PASS_WAIT);
+  hosts[src].cycles(500);
+  released_second = net.cycle;
+  mem_hold_b_line[responder].delete();
+  finish_atomic_episode(label);
+
+  check_passed(label, responder, list[ATOMICS_HELD], released_second);
+  if (count_accesses(responder, MEM_AR, words[2] >> 6) > 0) begin
+    int first_response = find_access(responder, MEM_B, words[0] >> 6, 0);
+    ninth_read = mem_log[responder][find_access(responder, MEM_AR, words[2]>>6, 0)].cycle;
+    check(first_response >= 0 && ninth_read > mem_log[responder][first_response].cycle,
+          $sformatf("%s: the ninth atomic read at cycle %0d, after the first finished at %0d",
+                    label, ninth_read, first_response >= 0 ?
+                    longint'(mem_log[responder][first_response].cycle) : -1));
+  end
+  for (int i = 0; i < ATOMICS_HELD; i++) begin
+    lock_l.push_back(list[i]);
+    writes.push_back(1);
+  end
+  check_lock_order(label, responder, lock_l, writes);
+  single = '{list[ATOMICS_HELD]};
+  writes = '{1};
+  check_lock_order(label, responder, single, writes);
+  if (errors_seen > 0) begin
+    longint unsigned lines[$];
+    foreach (words[i]) lines.push_back(words[i] >> 6);
+    print_accesses(responder, lines);
+  end
+endtask
+
+// Atomics queued behind a slow atomic pass it when they map to other locks
+task automatic test_atomic_pass_lock();
+  int responder = 1;
+  if (NODES < 3) $fatal(1, "atomic_pass_lock needs three engines");
+  check_lock_index();
+  atomic_bring_up();
+  pass_lock_one_source(0, responder);
+  pass_lock_two_sources(0, 2, responder);
+  pass_lock_held_limit(2, responder);
+  mem_log_on[responder] = 0;
+  check_counters("atomic_pass_lock");
+endtask
+
+// Random atomic on the lock words, with CAS compares drawn from values the word may hold
+function automatic wqe random_lock_atomic(int node, int dest, int fence_pct);
+  int index = $urandom_range(lock_words.size() - 1);
+  longint unsigned addr = lock_words[index];
+  longint unsigned guess;
+  wqe w;
+  if ($urandom_range(1)) w = make_fadd(node, dest, addr, 64'($urandom_range(7)));
+  else begin
+    if (cas_tokens[index].size() == 0 || $urandom_range(3) == 0) guess = 64'(index);
+    else guess = cas_tokens[index][$urandom_range(cas_tokens[index].size()-1)];
+    token_count++;
+    w = make_cas(node, dest, addr, guess, {16'(index), 16'(node), 32'(token_count)});
+    cas_tokens[index].push_back(w.operand_b);
+  end
+  w.fence = ($urandom_range(99) < fence_pct);
+  return w;
+endfunction
+
+// Atomics, GETs of the lock words, and PUTs and GETs of the target window
+function automatic wqe lock_mix_request(int node, int dest, int index);
+  int pick = $urandom_range(99);
+  wqe w;
+  if (pick < 45) return random_lock_atomic(node, dest, 10);
+  if (pick < 55) begin
+    w = make_get(node, dest, 8, 0, 64'h3000 + 64 * (index % 64), $urandom_range(99) < 10);
+    return at_address(w, lock_words[$urandom_range(lock_words.size()-1)]);
+  end
+  return random_request(node, dest, WINDOW, 1024, 10);
+endfunction
+
+task automatic post_lock_mix(int node, int dest, int count, int burst, int gap);
+  for (int i = 0; i < count; i++) begin
+    if (node == dest) hosts[node].post(random_request(node, (node + 1 + $urandom_range(1)) % NODES,
+                                                      WINDOW, 1024, 10));
+    else hosts[node].post(lock_mix_request(node, dest, i));
+    if (i % burst == burst - 1) begin
+      hosts[node].doorbell();
+      hosts[node].cycles(gap);
+    end
+  end
+  hosts[node].doorbell();
+endtask
+
+// Hold the B responses or read data of a random lock word for a while
+function automatic void random_line_hold(int node);
+  longint unsigned line = lock_words[$urandom_range(lock_words.size()-1)] >> 6;
+  longint unsigned hold_end = net.cycle + 64'($urandom_range(3000, 200));
+  if ($urandom_range(1)) mem_hold_b_line[node][line] = hold_end;
+  else mem_hold_r_line[node][line] = hold_end;
+endfunction
+
+// FADD and CAS from two sources on words that share locks, with PUTs, GETs and fences, and
+// random memory delays at the responder
+task automatic test_atomic_lock_mix();
+  int rounds;
+  int posting;
+  int responder = 1;
+  int locks[$];
+  if (NODES < 3) $fatal(1, "atomic_lock_mix needs three engines");
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
+  atomic_bring_up();
+  atomic_words.delete();
+
+  // Words 0 to 3 on lock A, 4 and 5 on lock B, 6 beside word 0 and 7 beside word 4
+  pick_locks(2, locks);
+  lock_words.delete();
+  for (int i = 0; i < 4; i++) lock_words.push_back(word_on_lock(locks[0], 32 + i));
+  for (int i = 0; i < 2; i++) lock_words.push_back(word_on_lock(locks[1], 40 + i));
+  lock_words.push_back(lock_words[0] ^ 64'h8);
+  lock_words.push_back(lock_words[4] ^ 64'h10);
+  foreach (lock_words[i]) begin
+    void'(add_word(responder, lock_words[i], 64'(i)));
+    cas_tokens[i].delete();
+    $display("[%0t] atomic_lock_mix: word %0d at %h on lock %0d", $time, i, lock_words[i],
+             lock_index(lock_words[i]));
+  end
+  for (int n = 0; n < NODES; n++) mem_jitter[n] = (n == responder) ? 400 : 100;
+
+  for (int r = 0; r < rounds; r++) begin
+    string label = $sformatf("atomic_lock_mix round %0d", r);
+    $display("[%0t] %s", $time, label);
+    posting = NODES;
+    for (int n = 0; n < NODES; n++) begin
+      automatic int k = n;
+      fork
+        begin
+          post_lock_mix(k, responder, (k == responder) ? 32 : 96, 1 + $urandom_range(5), 150);
+          posting--;
+        end
+      join_none
+    end
+    while (posting != 0) begin
+      hosts[responder].cycles(64);
+      if ($urandom_range(3) == 0) random_line_hold(responder);
+    end
+    finish_atomic_episode(label);
+  end
+  mem_hold_b_line[responder].delete();
+  mem_hold_r_line[responder].delete();
+  for (int n = 0; n < NODES; n++) mem_jitter[n] = 0;
+  $display("[%0t] atomic_lock_mix: %0d CAS succeeded, %0d failed", $time, cas_succeeded,
+           cas_failed);
+  check(cas_succeeded > 0 && cas_failed > 0, "atomic_lock_mix: CAS both succeeded and failed");
+  check_counters("atomic_lock_mix");
+endtask

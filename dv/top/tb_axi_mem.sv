@@ -55,6 +55,7 @@ module tb_axi_mem #(
   burst_t          responses         [$];
   beat_t           beats             [$];
   int              read_current = -1;
+  burst_t          b_current;
   longint unsigned cycle;
 
   function automatic bit chance(int pct);
@@ -71,13 +72,47 @@ module tb_axi_mem #(
           "node %0d %s at %h of %0d beats crosses 4 KB", NODE, kind, addr, len + 1));
   endfunction
 
-  // Pick the oldest entry of a random ready ID, so IDs return out of order
-  function automatic int pick(ref burst_t list[$]);
+  // Extra latency of one burst, drawn only when asked for
+  function automatic int jitter();
+    if (mem_jitter[NODE] <= 0) return 0;
+    return $urandom_range(mem_jitter[NODE]);
+  endfunction
+
+  // A B response or read burst waits while a line it covers is held
+  function automatic bit line_held(bit write, burst_t b);
+    longint unsigned line = b.addr >> 6;
+    if (write && mem_hold_b_line[NODE].num() == 0) return 0;
+    if (!write && mem_hold_r_line[NODE].num() == 0) return 0;
+    for (int i = 0; i < b.beats; i++) begin
+      if (write && mem_hold_b_line[NODE].exists(line + i) &&
+          mem_hold_b_line[NODE][line+i] > cycle)
+        return 1;
+      if (!write && mem_hold_r_line[NODE].exists(line + i) &&
+          mem_hold_r_line[NODE][line+i] > cycle)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void log_access(int kind, burst_t b);
+    mem_event_t event_record;
+    if (!mem_log_on[NODE]) return;
+    event_record.cycle = cycle;
+    event_record.kind = kind;
+    event_record.line = b.addr >> 6;
+    event_record.beats = b.beats;
+    mem_log[NODE].push_back(event_record);
+  endfunction
+
+  // Pick the oldest entry of a random ready ID, so IDs return out of order. A held entry also
+  // holds the later entries of its ID, which AXI returns in order.
+  function automatic int pick(ref burst_t list[$], input bit write);
     int candidates[$];
     foreach (list[i]) begin
       bit first_of_id = 1;
       for (int j = 0; j < i; j++) if (list[j].id == list[i].id) first_of_id = 0;
-      if (first_of_id && list[i].ready_at <= cycle) candidates.push_back(i);
+      if (first_of_id && list[i].ready_at <= cycle && !line_held(write, list[i]))
+        candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
     return candidates[$urandom_range(candidates.size()-1)];
@@ -111,9 +146,10 @@ module tb_axi_mem #(
         b.addr = araddr;
         b.beats = arlen + 1;
         b.done = 0;
-        b.ready_at = cycle + mem_latency[NODE];
+        b.ready_at = cycle + mem_latency[NODE] + jitter();
         reads.push_back(b);
         mem_reads[NODE]++;
+        log_access(MEM_AR, b);
       end
       if (awvalid && awready) begin
         burst_t b;
@@ -124,6 +160,7 @@ module tb_axi_mem #(
         b.done = 0;
         writes.push_back(b);
         mem_writes[NODE]++;
+        log_access(MEM_AW, b);
       end
       if (wvalid && wready) begin
         beat_t w;
@@ -145,17 +182,22 @@ module tb_axi_mem #(
               "node %0d WLAST on beat %0d of %0d", NODE, writes[0].done, writes[0].beats));
         if (writes[0].done == writes[0].beats || w.last) begin
           automatic burst_t b = writes.pop_front();
-          b.ready_at = cycle + mem_latency[NODE];
+          b.ready_at = cycle + mem_latency[NODE] + jitter();
           responses.push_back(b);
+          log_access(MEM_W, b);
         end
       end
       check(beats.size() < 1024, $sformatf("node %0d W beats far ahead of AW", NODE));
 
       // B channel
-      if (bvalid && bready) bvalid <= 0;
+      if (bvalid && bready) begin
+        bvalid <= 0;
+        log_access(MEM_B, b_current);
+      end
       if ((!bvalid || bready) && !mem_hold_b[NODE] && chance(mem_valid_pct[NODE])) begin
-        automatic int k = pick(responses);
+        automatic int k = pick(responses, 1);
         if (k >= 0) begin
+          b_current = responses[k];
           bid <= 10'(responses[k].id);
           bresp <= 0;
           bvalid <= 1;
@@ -168,12 +210,13 @@ module tb_axi_mem #(
         rvalid <= 0;
         reads[read_current].done++;
         if (reads[read_current].done == reads[read_current].beats) begin
+          log_access(MEM_R, reads[read_current]);
           reads.delete(read_current);
           read_current = -1;
         end
       end
       if ((!rvalid || rready) && chance(mem_valid_pct[NODE])) begin
-        if (read_current < 0) read_current = pick(reads);
+        if (read_current < 0) read_current = pick(reads, 0);
         if (read_current >= 0) begin
           automatic burst_t b = reads[read_current];
           rid <= 10'(b.id);

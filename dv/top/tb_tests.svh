@@ -1080,6 +1080,8 @@ task automatic run_test(string name);
     "atomic_window": test_atomic_window();
     "atomic_dup": test_atomic_dup();
     "atomic_mix": test_atomic_mix();
+    "atomic_pass_lock": test_atomic_pass_lock();
+    "atomic_lock_mix": test_atomic_lock_mix();
     "retx_timeout": test_retx_timeout();
     "retx_fast": test_retx_fast();
     "retx_bad_ack": test_retx_bad_ack();
