@@ -901,6 +901,27 @@ function automatic void print_accesses(int node, longint unsigned lines[$]);
              ), mem_log[node][i].line * 64);
 endfunction
 
+// The order and pass checks must refuse a lock order reversed and a release before any access
+function automatic void check_lock_checks(string label, int node, wqe order[$], bit writes[$],
+                                          wqe passing);
+  wqe reversed[$];
+  bit reversed_writes[$];
+  int provoked = failures_provoked;
+  foreach (order[k]) begin
+    reversed.push_front(order[k]);
+    reversed_writes.push_front(writes[k]);
+  end
+  expect_failures = 1;
+  check_lock_order(label, node, reversed, reversed_writes);
+  check(failures_provoked > provoked, $sformatf(
+        "%s: the order check refuses the lock order reversed", label));
+  provoked = failures_provoked;
+  check_passed(label, node, passing, mem_log[node][0].cycle);
+  check(failures_provoked > provoked, $sformatf(
+        "%s: the pass check refuses a release before the first access", label));
+  expect_failures = 0;
+endfunction
+
 function automatic void start_log(int node);
   mem_log[node].delete();
   mem_hold_b_line[node].delete();
@@ -973,6 +994,7 @@ task automatic pass_lock_one_source(int src, int responder);
   lock_l = '{list[0], list[2], list[4], list[7]};
   writes = '{1, 0, 1, 1};
   check_lock_order(label, responder, lock_l, writes);
+  check_lock_checks(label, responder, lock_l, writes, list[1]);
   lock_m = '{list[5], list[6]};
   writes = '{1, 1};
   check_lock_order(label, responder, lock_m, writes);
@@ -1039,6 +1061,9 @@ task automatic pass_lock_two_sources(int first, int second, int responder);
   post_all(first, from_first);
   wait_access(responder, MEM_W, words[3] >> 6, 1, PASS_WAIT);
   hosts[first].cycles(2000);
+  $display("[%0t] %s: %0d of 2 atomics on other locks written with the B response of lock L held",
+           $time, label, int'(count_accesses(responder, MEM_W, words[2] >> 6) > 0) +
+           int'(count_accesses(responder, MEM_W, words[3] >> 6) > 0));
   released = net.cycle;
   mem_hold_b_line[responder].delete();
   finish_atomic_episode(label);
@@ -1100,6 +1125,8 @@ task automatic pass_lock_held_limit(int src, int responder);
   // The ninth waits while the first FADD's B response is held
   wait_access(responder, MEM_W, words[0] >> 6, 1, PASS_WAIT);
   hosts[src].cycles(3000);
+  $display("[%0t] %s: the ninth atomic read %0d times with eight held", $time, label,
+           count_accesses(responder, MEM_AR, words[2] >> 6));
   check(count_accesses(responder, MEM_AR, words[2] >> 6) == 0, $sformatf(
         "%s: the ninth atomic waits while %0d are held", label, ATOMICS_HELD));
 
@@ -1108,6 +1135,8 @@ task automatic pass_lock_held_limit(int src, int responder);
   released_first = net.cycle;
   mem_hold_b_line[responder].delete(words[0] >> 6);
   wait_access(responder, MEM_W, words[2] >> 6, 1, PASS_WAIT);
+  $display("[%0t] %s: the ninth atomic written %0d times once the first finished", $time, label,
+           count_accesses(responder, MEM_W, words[2] >> 6));
   hosts[src].cycles(500);
   released_second = net.cycle;
   mem_hold_b_line[responder].delete();
