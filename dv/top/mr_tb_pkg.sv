@@ -1334,6 +1334,14 @@ package mr_tb_pkg;
   int mem_ready_pct[MAX_NODES];
   int mem_valid_pct[MAX_NODES];
   bit mem_hold_b[MAX_NODES];
+  int mac_tx_ready_pct[MAX_NODES];
+  int mac_rx_valid_pct[MAX_NODES];
+  bit mac_rx_gate[MAX_NODES];
+
+  // Memory model activity, for reports
+  int mem_reads[MAX_NODES];
+  int mem_writes[MAX_NODES];
+  int mem_open[MAX_NODES];
 
   // Holds per 64-byte line: B responses and read data wait until the cycle given
   longint unsigned mem_hold_b_line[MAX_NODES][longint unsigned];
@@ -1358,12 +1366,4 @@ package mr_tb_pkg;
 
   bit mem_log_on[MAX_NODES];
   mem_event_t mem_log[MAX_NODES][$];
-  int mac_tx_ready_pct[MAX_NODES];
-  int mac_rx_valid_pct[MAX_NODES];
-  bit mac_rx_gate[MAX_NODES];
-
-  // Memory model activity, for reports
-  int mem_reads[MAX_NODES];
-  int mem_writes[MAX_NODES];
-  int mem_open[MAX_NODES];
 endpackage
