@@ -35,8 +35,8 @@ class frame_rule;
     if (src != SELECT_ANY && src != from) return 0;
     if (dst != SELECT_ANY && dst != to) return 0;
     if (frame_type != SELECT_ANY && frame_type != f.frame_type()) return 0;
-    if (psn != SELECT_ANY && psn != f.field(48, 3)) return 0;
-    if (ack_psn != SELECT_ANY && ack_psn != f.field(51, 3)) return 0;
+    if (psn != SELECT_ANY && (psn & 24'hFF_FFFF) != f.field(48, 3)) return 0;
+    if (ack_psn != SELECT_ANY && (ack_psn & 24'hFF_FFFF) != f.field(51, 3)) return 0;
     return 1;
   endfunction
 

@@ -705,7 +705,8 @@ package mr_tb_pkg;
     int peer_state[MAX_NODES][NUM_PEERS];
     int peer_epoch[MAX_NODES][NUM_PEERS];
 
-    // Wire accounting per sender and destination
+    // Wire accounting per sender and destination. Every session opens at open_psn.
+    int open_psn;
     int next_psn[MAX_NODES][NUM_PEERS];
     wqe expected_records[MAX_NODES][NUM_PEERS][$];
     sent_frame outstanding[MAX_NODES][NUM_PEERS][$];
@@ -833,8 +834,8 @@ package mr_tb_pkg;
     function void peer_up(int node, int dest, int epoch);
       peer_state[node][dest] = PEER_UP;
       peer_epoch[node][dest] = epoch;
-      next_psn[node][dest] = 0;
-      last_ack_sent[node][dest] = 0;
+      next_psn[node][dest] = open_psn;
+      last_ack_sent[node][dest] = open_psn;
       req_by_psn[node][dest].delete();
       forget_atomics(node, dest);
       answered_atomics[node][dest].delete();

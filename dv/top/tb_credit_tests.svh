@@ -582,9 +582,9 @@ task automatic test_stall_peer();
     foreach (resend_times[k]) begin
       longint unsigned low = t_first_sent + longint'(k + 1) * rto;
       longint unsigned high = t_first_sent + longint'(k + 1) * (rto + 128) + 1024;
-      check(resend_psns[k] == 0 && resend_times[k] >= low && resend_times[k] <= high, $sformatf(
-            "%s: retransmission %0d of PSN %0d at cycle %0d, expected PSN 0 in %0d to %0d",
-            label, k + 1, resend_psns[k], resend_times[k], low, high));
+      check(resend_psns[k] == net.open_psn && resend_times[k] >= low && resend_times[k] <= high,
+            $sformatf("%s: retransmission %0d of PSN %0d at cycle %0d, expected PSN %0d in %0d to %0d",
+                      label, k + 1, resend_psns[k], resend_times[k], net.open_psn, low, high));
     end
     check(t_down_seen >= t_first_sent + longint'(retry_limit + 1) * rto &&
               t_down_seen <= t_first_sent + longint'(retry_limit + 1) * (rto + 128) + 4000,

@@ -47,7 +47,7 @@ endtask
 function automatic void request_copies(int src, int dst, int psn, ref frame copies[$]);
   copies.delete();
   foreach (review_tx[src][i])
-  if (is_request(review_tx[src][i], dst) && review_tx[src][i].field(48, 3) == psn)
+  if (is_request(review_tx[src][i], dst) && review_tx[src][i].field(48, 3) == (psn & 24'hFF_FFFF))
     copies.push_back(review_tx[src][i]);
 endfunction
 
@@ -66,7 +66,7 @@ function automatic longint unsigned answered_at(int requester, int responder, in
   foreach (review_rx[requester][i]) begin
     frame f = review_rx[requester][i];
     if (f.b.size() < 64 || f.b[44] != responder || f.frame_type() != FT_RESP) continue;
-    if (f.field(48, 3) == psn) return f.t_last;
+    if (f.field(48, 3) == (psn & 24'hFF_FFFF)) return f.t_last;
   end
   return 0;
 endfunction
@@ -76,7 +76,7 @@ function automatic longint unsigned hole_shown_at(int requester, int responder, 
   foreach (review_rx[requester][i]) begin
     frame f = review_rx[requester][i];
     if (f.b.size() < 64 || f.b[44] != responder) continue;
-    if (f.field(51, 3) == psn && f.field64(54) != 0) return f.t_last;
+    if (f.field(51, 3) == (psn & 24'hFF_FFFF) && f.field64(54) != 0) return f.t_last;
   end
   return 0;
 endfunction
@@ -253,7 +253,7 @@ task automatic test_retx_bad_ack();
   while (net.held.size() == 0 && net.cycle - start < 20000) hosts[0].cycles(16);
   hosts[0].cycles(2000);
   check(net.held.size() > 0, "retx_bad_ack: the ACK of the first PUT is held");
-  check(net.next_psn[0][1] == base + 1, "retx_bad_ack: the fenced PUT waits");
+  check(psn_diff(net.next_psn[0][1], base) == 1, "retx_bad_ack: the fenced PUT waits");
 
   // ACK PSNs outside the oldest unretired to the sent PSN
   inject_bad_ack(0, crafted_ack(1, 0, base + 2, 0), bad, "retx_bad_ack PSN formed, not sent");
@@ -263,7 +263,7 @@ task automatic test_retx_bad_ack();
 
   // A SACK bit at the sent PSN is ignored and counted, the ACK PSN still acts
   inject_bad_ack(0, crafted_ack(1, 0, base, 64'h1), bad, "retx_bad_ack SACK bit of the fenced frame");
-  check(net.next_psn[0][1] == base + 1, $sformatf(
+  check(psn_diff(net.next_psn[0][1], base) == 1, $sformatf(
         "retx_bad_ack: the fenced PUT still waits (next PSN %0d)", net.next_psn[0][1]));
   $display("[%0t] retx_bad_ack: %0d frames sent again after the SACK bit (either is allowed)",
            $time, net.retx_pair[0][1]);
@@ -726,4 +726,247 @@ task automatic test_retx_limit();
   clear_all_counters();
   random_round("retx_limit new session", 16);
   check_counters("retx_limit new session");
+endtask
+
+//----------------------------------------------------------------------------
+// Sessions opened just below the PSN wrap
+//----------------------------------------------------------------------------
+
+// Send one-PUT frames from one node to another until its next PSN is the target
+task automatic advance_psn(int src, int dst, int target, string label);
+  wqe list[$];
+  int frames = 0;
+  target &= 24'hFF_FFFF;
+  while (net.next_psn[src][dst] != target && frames < 256) begin
+    int next = net.next_psn[src][dst];
+    list.delete();
+    list.push_back(make_put(src, dst, 64, 64 * (frames % 200), 64 * (frames % 256)));
+    post_all(src, list);
+    wait_sent(src, dst, next + 1);
+    frames++;
+  end
+  finish_episode(label, 100000);
+  check(net.next_psn[src][dst] == target, $sformatf(
+        "%s: node %0d next PSN to node %0d is %0d, expected %0d", label, src, dst,
+        net.next_psn[src][dst], target));
+endtask
+
+// Deliver an ACK that passes the range check, and wait for the CQEs of the frames it retires
+task automatic inject_good_ack(int node, frame f, int bad, int retires, input string what);
+  int seen;
+  int done_before = hosts[node].cq_count;
+  longint unsigned start = net.cycle;
+  net.rx_queue[node].push_back(f);
+  while (hosts[node].cq_count < done_before + retires && net.cycle - start < 4000)
+    hosts[node].cycles(16);
+  hosts[node].cycles(800);
+  counter_now(node, CNT_RX_BAD_ACK, seen);
+  $display("[%0t] %s: ACK PSN %0d SACK %h, %0d CQEs, RX_BAD_ACK %0d", $time, what, f.field(51, 3),
+           f.field64(54), hosts[node].cq_count - done_before, seen);
+  check(seen == bad, $sformatf("%s: not counted in RX_BAD_ACK (%0d, expected %0d)", what, seen,
+                               bad));
+  check(hosts[node].cq_count == done_before + retires, $sformatf(
+        "%s: retired %0d frames (%0d CQEs)", what, retires, hosts[node].cq_count - done_before));
+endtask
+
+// Late ACKs of frames retired across the wrap, and four frames open across it
+task automatic wrap_late_ack(int rto);
+  wqe list[$];
+  frame_rule first_ack, last_below;
+  frame stale_first, stale_below, stale_above;
+  int base, sent;
+  int bad = 0;
+  int bad_released = 0;
+
+  // Keep the first ACK of the session and the one that retires the frame at 2^24 - 3
+  first_ack = net.faults.add_rule(1, 0, FT_ACK, SELECT_ANY, 1, 1, SELECT_COPY);
+  last_below = net.faults.add_rule(1, 0, FT_ACK, SELECT_ANY, 1, 1, SELECT_COPY, -2);
+  advance_psn(0, 1, -2, "retx_wrap_psn up to the wrap");
+  check(first_ack.kept.size() == 1 && last_below.kept.size() == 1,
+        "retx_wrap_psn: ACKs from the first PSN and below the wrap copied");
+  if (first_ack.kept.size() == 0 || last_below.kept.size() == 0) return;
+  stale_first = first_ack.kept[0];
+  stale_below = last_below.kept[0];
+  net.faults.clear_rules();
+
+  // PSNs 2^24 - 2 to 1 open with their ACKs held
+  base = net.next_psn[0][1];
+  net.hold_pair[1][0] = 1;
+  for (int i = 0; i < 4; i++) begin
+    list.delete();
+    list.push_back(make_put(0, 1, 64, 20000 + 64 * i, 64 * i));
+    post_all(0, list);
+    wait_sent(0, 1, base + i + 1);
+  end
+  sent = net.next_psn[0][1];
+  hosts[0].cycles(1500);
+  $display("[%0t] retx_wrap_psn: PSNs %0d to %0d open, %0d ACKs held", $time, base,
+           psn_diff(sent, 1), net.held.size());
+
+  // ACK PSNs outside the open range, on either side of the wrap
+  inject_bad_ack(0, stale_first.copy(), bad, "retx_wrap_psn first ACK of the session delivered late");
+  inject_bad_ack(0, crafted_ack(1, 0, base - 1, 64'hF), bad,
+                 "retx_wrap_psn ACK PSN one behind the base, SACK bits of the open frames");
+  inject_bad_ack(0, crafted_ack(1, 0, sent + 1, 0), bad,
+                 "retx_wrap_psn ACK PSN one past the sent PSN");
+  inject_bad_ack(0, crafted_ack(1, 0, sent - 256, 0), bad,
+                 "retx_wrap_psn ACK PSN one ring behind the sent PSN");
+  inject_bad_ack(0, crafted_ack(1, 0, base + 24'h80_0000, 0), bad,
+                 "retx_wrap_psn ACK PSN half the space away");
+
+  // The base itself retires nothing, PSN 0 retires the two frames below the wrap
+  inject_good_ack(0, crafted_ack(1, 0, base, 0), bad, 0, "retx_wrap_psn ACK PSN at the base");
+  inject_good_ack(0, crafted_ack(1, 0, 0, 0), bad, 2, "retx_wrap_psn ACK PSN 0");
+
+  // The held ACKs behind PSN 0 are now stale, the others retire the rest
+  base = 0;
+  foreach (net.held[i]) begin
+    int ack_psn = net.held[i].field(51, 3);
+    if (net.held[i].src_node != 1 || net.held[i].frame_type() != FT_ACK) continue;
+    if (ack_psn == 1) stale_above = net.held[i].copy();
+    if (psn_diff(ack_psn, base) > psn_diff(sent, base)) bad_released++;
+    else base = ack_psn;
+  end
+  $display("[%0t] retx_wrap_psn: %0d held ACKs released, %0d of them behind PSN 0", $time,
+           net.held.size(), bad_released);
+  net.release_held(1, 0);
+  finish_episode("retx_wrap_psn late ACKs", 50000);
+  bad += bad_released;
+
+  // ACKs of frames retired across the wrap, delivered once every frame has retired
+  inject_bad_ack(0, stale_below.copy(), bad, "retx_wrap_psn ACK below the wrap delivered late");
+  if (stale_above != null)
+    inject_bad_ack(0, stale_above.copy(), bad, "retx_wrap_psn ACK above the wrap delivered late");
+  inject_bad_ack(0, crafted_ack(1, 0, -1, 64'h7), bad,
+                 "retx_wrap_psn ACK PSN 2^24 - 1, SACK bits of the retired frames");
+  inject_good_ack(0, crafted_ack(1, 0, sent, 0), bad, 0, "retx_wrap_psn ACK PSN at the sent PSN");
+  counter_expect[0][CNT_RX_BAD_ACK] = bad;
+  check_counters("retx_wrap_psn late ACKs");
+endtask
+
+// The oldest frame sent again by the timer, its answer retiring frames on both sides of the wrap
+task automatic wrap_timeout(int rto);
+  wqe list[$];
+  frame copies[$];
+  frame_rule rule;
+  int base;
+  int retx_start = net.retx_pair[0][2];
+  longint unsigned start;
+  bit acknowledged = 0;
+  int first_ack = review_tx[2].size();
+  string label = "retx_wrap_psn timeout";
+  hosts[0].write_reg(REG_RTO, rto);
+  advance_psn(0, 2, -2, "retx_wrap_psn timeout up to the wrap");
+  clear_all_counters();
+
+  // Every ACK of PSNs 2^24 - 2 to 1 lost
+  base = net.next_psn[0][2];
+  first_ack = review_tx[2].size();
+  rule = net.faults.add_rule(2, 0, FT_ACK, SELECT_ANY, 1, -1);
+  for (int i = 0; i < 4; i++) begin
+    list.delete();
+    list.push_back(make_put(0, 2, 512, 20000 + 512 * i, 512 * i));
+    post_all(0, list);
+    wait_sent(0, 2, base + i + 1);
+  end
+  start = net.cycle;
+  while (!acknowledged && net.cycle - start < rto / 2) begin
+    hosts[0].cycles(16);
+    for (int i = first_ack; i < review_tx[2].size(); i++)
+    if (review_tx[2][i].b.size() >= 64 && review_tx[2][i].b[45] == 0 &&
+        review_tx[2][i].field(51, 3) == ((base + 4) & 24'hFF_FFFF))
+      acknowledged = 1;
+  end
+  check(acknowledged, $sformatf("%s: node 2 acknowledged up to PSN %0d before the timer", label,
+                                (base + 4) & 24'hFF_FFFF));
+  net.faults.clear_rules();
+  $display("[%0t] %s: PSNs %0d to %0d open, %0d ACKs lost", $time, label, base,
+           (base + 3) & 24'hFF_FFFF, rule.taken);
+  finish_episode(label, 4 * rto + 20000);
+
+  // Only the oldest frame left again, once
+  check_copies(label, 0, 2, base, 1, 1, rto);
+  for (int i = 1; i < 4; i++) begin
+    request_copies(0, 2, base + i, copies);
+    check(copies.size() == 1, $sformatf("%s: PSN %0d left once (%0d)", label,
+                                        (base + i) & 24'hFF_FFFF, copies.size()));
+  end
+  check(net.retx_pair[0][2] - retx_start == 1, $sformatf(
+        "%s: one frame sent again (%0d)", label, net.retx_pair[0][2] - retx_start));
+  counter_expect[0][CNT_TIMEOUTS] = 1;
+  counter_expect[2][CNT_RX_DUP_REQ] = 1;
+  check_counters(label);
+endtask
+
+// A lost frame at 2^24 - 1 recovered from a SACK bitmap whose bits lie past the wrap
+task automatic wrap_fast(int src, int dst, bit gets, int rto);
+  wqe list[$];
+  frame copies[$];
+  frame_rule rule;
+  int first;
+  int lost = 24'hFF_FFFF;
+  int retx_start = net.retx_pair[src][dst];
+  string label = $sformatf("retx_wrap_psn fast %s from node %0d", gets ? "GET frames" :
+                               "PUT frames", src);
+  hosts[src].write_reg(REG_RTO, rto);
+  advance_psn(src, dst, -4, $sformatf("%s up to the wrap", label));
+  clear_all_counters();
+
+  // Eight frames of 4096 bytes from 2^24 - 4, the fourth lost
+  first = net.next_psn[src][dst];
+  $display("[%0t] %s: PSN %0d lost of %0d to %0d", $time, label, lost, first,
+           (first + 7) & 24'hFF_FFFF);
+  for (int i = 0; i < 8; i++)
+  list.push_back(gets ? make_get(src, dst, 4096, 4096 * i, 4096 * i) :
+                     make_put(src, dst, 4096, 4096 * i, 4096 * (i % 4)));
+  rule = net.faults.add_rule(src, dst, FT_REQ, lost);
+  post_all(src, list);
+  finish_episode(label, 100000);
+  check(rule.taken == 1, $sformatf("%s: the switch dropped one frame (%0d)", label, rule.taken));
+  check(psn_diff(net.next_psn[src][dst], first) == 8, $sformatf(
+        "%s: eight frames sent (next PSN %0d)", label, net.next_psn[src][dst]));
+
+  // Sent again after the hole showed, long before the timer
+  request_copies(src, dst, lost, copies);
+  check(copies.size() == 2, $sformatf("%s: PSN %0d left twice (%0d)", label, lost, copies.size()));
+  if (copies.size() == 2) begin
+    longint unsigned hole = hole_shown_at(src, dst, lost);
+    longint unsigned gap = copies[1].t_first - copies[0].t_first;
+    $display("[%0t] %s: sent again %0d cycles after the first copy, hole shown at cycle %0d",
+             $time, label, gap, hole);
+    check(hole != 0 && copies[1].t_first > hole, $sformatf(
+          "%s: sent again after a frame showed the hole (hole at %0d, sent at %0d)", label, hole,
+          copies[1].t_first));
+    check(gap < rto / 4, $sformatf("%s: recovered in %0d cycles, well before RTO %0d", label, gap,
+                                   rto));
+  end
+  check(net.retx_pair[src][dst] - retx_start == 1, $sformatf(
+        "%s: one frame sent again (%0d)", label, net.retx_pair[src][dst] - retx_start));
+  check_counters(label);
+  net.faults.clear_rules();
+endtask
+
+// Late ACKs, a timeout and a fast retransmission across the 24-bit PSN wrap, one pair each
+task automatic test_retx_wrap_psn();
+  int below = psn_diff(0, net.open_psn);
+  if (NODES < 3) $fatal(1, "retx_wrap_psn needs three engines");
+  if (below < 8 || below > 200)
+    $fatal(1, "retx_wrap_psn needs sessions opened 8 to 200 PSNs below the wrap (OPEN_PSN %0d)",
+           net.open_psn);
+  retx_bring_up(65536, 4096, 0);
+  $display("[%0t] retx_wrap_psn: sessions open at PSN %0d, %0d below the wrap", $time,
+           net.open_psn, below);
+  wrap_late_ack(65536);
+  wrap_timeout(8000);
+  wrap_fast(1, 2, 0, 20000);
+  wrap_fast(2, 0, 1, 20000);
+
+  // Every pair used crossed the wrap, and random traffic still completes
+  check(psn_diff(net.next_psn[0][1], net.open_psn) > below &&
+            psn_diff(net.next_psn[0][2], net.open_psn) > below &&
+            psn_diff(net.next_psn[1][2], net.open_psn) > below &&
+            psn_diff(net.next_psn[2][0], net.open_psn) > below,
+        "retx_wrap_psn: every pair used crossed the wrap");
+  random_round("retx_wrap_psn traffic after the wrap", 48);
+  check_counters("retx_wrap_psn traffic after the wrap");
 endtask

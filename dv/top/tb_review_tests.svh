@@ -364,7 +364,8 @@ task automatic test_old_session_tx();
     end
     $display("[%0t] %s: %0d old-epoch REQ frames after DOWN, %0d ACKs held, new session from PSN %0d",
              $time, label, stale_frames, held, first_psn);
-    check(first_psn == 0, $sformatf("%s: the new session starts at PSN 0 (%0d)", label, first_psn));
+    check(first_psn == net.open_psn, $sformatf("%s: the new session starts at PSN %0d (%0d)", label,
+                                               net.open_psn, first_psn));
     check(mode == 1 || stale_frames == 0, $sformatf(
           "%s: no held frame left after DOWN (%0d)", label, stale_frames));
     check(stale_frames <= 1, $sformatf(
@@ -613,8 +614,8 @@ task automatic test_late_dup_wrap();
   hosts[0].cycles(4000);
   for (int i = first; i < review_tx[1].size(); i++) begin
     frame f = review_tx[1][i];
-    if (f.b.size() >= 64 && f.b[45] == 0 && psn_diff(f.field(51, 3), 256) >= 1 &&
-        psn_diff(f.field(51, 3), 256) < 24'h80_0000)
+    if (f.b.size() >= 64 && f.b[45] == 0 && psn_diff(f.field(51, 3), net.open_psn + 256) >= 1 &&
+        psn_diff(f.field(51, 3), net.open_psn + 256) < 24'h80_0000)
       early++;
   end
   check(early == 0, $sformatf(

@@ -1090,6 +1090,7 @@ task automatic run_test(string name);
     "retx_fence_pred": test_retx_fence_pred();
     "retx_fence_full": test_retx_fence_full();
     "retx_limit": test_retx_limit();
+    "retx_wrap_psn": test_retx_wrap_psn();
     "rate_loss": test_rate_loss();
     default: begin
       bit found;

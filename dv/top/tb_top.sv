@@ -6,6 +6,7 @@ module tb_top;
   import mr_host_pkg::*;
 
   parameter int NODES = 2;
+  parameter int OPEN_PSN = 0;
 
   logic clk = 0;
   always #0.8695 clk = ~clk;
@@ -66,7 +67,14 @@ module tb_top;
 
     initial vifs[i] = port_if;
 
+    // Open the sessions at OPEN_PSN. The netlist has no parameter and opens them at 0.
+`ifdef MR_GATE_LEVEL
     mr_engine_small u_dut (
+`else
+    mr_engine_small #(
+        .OPEN_PSN(24'(OPEN_PSN))
+    ) u_dut (
+`endif
         .clk(clk),
         .rst(rst),
         .s_axil_awaddr(port_if.awaddr),
@@ -270,6 +278,10 @@ module tb_top;
       void'($system({"mkdir -p ", capture_dir}));
     end
     net.nodes = NODES;
+    net.open_psn = OPEN_PSN & 24'hFF_FFFF;
+`ifdef MR_GATE_LEVEL
+    if (OPEN_PSN != 0) $fatal(1, "the netlist opens every session at PSN 0, not %0d", OPEN_PSN);
+`endif
     net.test_name = test;
     net.verbose = $test$plusargs("VERBOSE");
     for (int n = 0; n < NODES; n++) begin
@@ -294,7 +306,8 @@ module tb_top;
     for (int n = 0; n < NODES; n++) drive_reset(n, 0);
     repeat (2) @(posedge clk);
 
-    $display("[%0t] test %s with %0d engines", $time, test, NODES);
+    $display("[%0t] test %s with %0d engines, sessions open at PSN %0d", $time, test, NODES,
+             net.open_psn);
     run_test(test);
 
     for (int n = 0; n < NODES; n++) if (hosts[n].cq_running) hosts[n].stop_service();
