@@ -707,6 +707,7 @@ package mr_tb_pkg;
 
     // Wire accounting per sender and destination. Every session opens at open_psn.
     int open_psn;
+    int wrap_crossings;
     int next_psn[MAX_NODES][NUM_PEERS];
     wqe expected_records[MAX_NODES][NUM_PEERS][$];
     sent_frame outstanding[MAX_NODES][NUM_PEERS][$];
@@ -1072,6 +1073,7 @@ package mr_tb_pkg;
       check(psn == next_psn[node][dst], $sformatf(
             "%s: PSN in sequence (expected %0d)", tag, next_psn[node][dst]));
       next_psn[node][dst] = (psn + 1) & 24'hFF_FFFF;
+      if (psn == 0 && open_psn != 0) wrap_crossings++;
       s.psn = psn;
       for (int r = 0; r < f.b[62]; r++) begin
         int op = f.b[offset] >> 4;

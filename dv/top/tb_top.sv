@@ -313,6 +313,8 @@ module tb_top;
     for (int n = 0; n < NODES; n++) if (hosts[n].cq_running) hosts[n].stop_service();
     net.close_captures();
     if ($test$plusargs("CAPTURE_CHECK")) check_captures(capture_dir, test);
+    if (net.open_psn != 0)
+      $display("[%0t] %0d sessions crossed the PSN wrap", $time, net.wrap_crossings);
     $display("[%0t] %0d checks, %0d failed, %0d fence violations", $time, checks_run, errors_seen,
              net.fence_violations);
     if (errors_seen == 0 && checks_run > 0) $display("TEST PASSED");
