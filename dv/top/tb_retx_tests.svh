@@ -770,7 +770,7 @@ task automatic inject_good_ack(int node, frame f, int bad, int retires, input st
 endtask
 
 // Late ACKs of frames retired across the wrap, and four frames open across it
-task automatic wrap_late_ack(int rto);
+task automatic wrap_late_ack();
   wqe list[$];
   frame_rule first_ack, last_below;
   frame stale_first, stale_below, stale_above;
@@ -789,7 +789,7 @@ task automatic wrap_late_ack(int rto);
   stale_below = last_below.kept[0];
   net.faults.clear_rules();
 
-  // PSNs 2^24 - 2 to 1 open with their ACKs held
+  // Open PSNs 2^24 - 2 to 1 with their ACKs held
   base = net.next_psn[0][1];
   net.hold_pair[1][0] = 1;
   for (int i = 0; i < 4; i++) begin
@@ -803,7 +803,7 @@ task automatic wrap_late_ack(int rto);
   $display("[%0t] retx_wrap_psn: PSNs %0d to %0d open, %0d ACKs held", $time, base,
            psn_diff(sent, 1), net.held.size());
 
-  // ACK PSNs outside the open range, on either side of the wrap
+  // Deliver ACK PSNs outside the open range, on either side of the wrap
   inject_bad_ack(0, stale_first.copy(), bad, "retx_wrap_psn first ACK of the session delivered late");
   inject_bad_ack(0, crafted_ack(1, 0, base - 1, 64'hF), bad,
                  "retx_wrap_psn ACK PSN one behind the base, SACK bits of the open frames");
@@ -814,11 +814,12 @@ task automatic wrap_late_ack(int rto);
   inject_bad_ack(0, crafted_ack(1, 0, base + 24'h80_0000, 0), bad,
                  "retx_wrap_psn ACK PSN half the space away");
 
-  // The base itself retires nothing, PSN 0 retires the two frames below the wrap
+  // Acknowledge the base, which retires nothing, then PSN 0, which retires the two frames below
+  // the wrap
   inject_good_ack(0, crafted_ack(1, 0, base, 0), bad, 0, "retx_wrap_psn ACK PSN at the base");
   inject_good_ack(0, crafted_ack(1, 0, 0, 0), bad, 2, "retx_wrap_psn ACK PSN 0");
 
-  // The held ACKs behind PSN 0 are now stale, the others retire the rest
+  // Release the held ACKs. Those behind PSN 0 are now stale, and the others retire the rest.
   base = 0;
   foreach (net.held[i]) begin
     int ack_psn = net.held[i].field(51, 3);
@@ -833,7 +834,7 @@ task automatic wrap_late_ack(int rto);
   finish_episode("retx_wrap_psn late ACKs", 50000);
   bad += bad_released;
 
-  // ACKs of frames retired across the wrap, delivered once every frame has retired
+  // Deliver ACKs of frames retired across the wrap once every frame has retired
   inject_bad_ack(0, stale_below.copy(), bad, "retx_wrap_psn ACK below the wrap delivered late");
   if (stale_above != null)
     inject_bad_ack(0, stale_above.copy(), bad, "retx_wrap_psn ACK above the wrap delivered late");
@@ -853,13 +854,13 @@ task automatic wrap_timeout(int rto);
   int retx_start = net.retx_pair[0][2];
   longint unsigned start;
   bit acknowledged = 0;
-  int first_ack = review_tx[2].size();
+  int first_ack;
   string label = "retx_wrap_psn timeout";
   hosts[0].write_reg(REG_RTO, rto);
   advance_psn(0, 2, -2, "retx_wrap_psn timeout up to the wrap");
   clear_all_counters();
 
-  // Every ACK of PSNs 2^24 - 2 to 1 lost
+  // Lose every ACK of PSNs 2^24 - 2 to 1
   base = net.next_psn[0][2];
   first_ack = review_tx[2].size();
   rule = net.faults.add_rule(2, 0, FT_ACK, SELECT_ANY, 1, -1);
@@ -884,7 +885,7 @@ task automatic wrap_timeout(int rto);
            (base + 3) & 24'hFF_FFFF, rule.taken);
   finish_episode(label, 4 * rto + 20000);
 
-  // Only the oldest frame left again, once
+  // Check that only the oldest frame left again, once
   check_copies(label, 0, 2, base, 1, 1, rto);
   for (int i = 1; i < 4; i++) begin
     request_copies(0, 2, base + i, copies);
@@ -912,7 +913,7 @@ task automatic wrap_fast(int src, int dst, bit gets, int rto);
   advance_psn(src, dst, -4, $sformatf("%s up to the wrap", label));
   clear_all_counters();
 
-  // Eight frames of 4096 bytes from 2^24 - 4, the fourth lost
+  // Send eight frames of 4096 bytes from 2^24 - 4 and lose the fourth
   first = net.next_psn[src][dst];
   $display("[%0t] %s: PSN %0d lost of %0d to %0d", $time, label, lost, first,
            (first + 7) & 24'hFF_FFFF);
@@ -926,7 +927,7 @@ task automatic wrap_fast(int src, int dst, bit gets, int rto);
   check(psn_diff(net.next_psn[src][dst], first) == 8, $sformatf(
         "%s: eight frames sent (next PSN %0d)", label, net.next_psn[src][dst]));
 
-  // Sent again after the hole showed, long before the timer
+  // Check that it was sent again after the hole showed, long before the timer
   request_copies(src, dst, lost, copies);
   check(copies.size() == 2, $sformatf("%s: PSN %0d left twice (%0d)", label, lost, copies.size()));
   if (copies.size() == 2) begin
@@ -956,12 +957,12 @@ task automatic test_retx_wrap_psn();
   retx_bring_up(65536, 4096, 0);
   $display("[%0t] retx_wrap_psn: sessions open at PSN %0d, %0d below the wrap", $time,
            net.open_psn, below);
-  wrap_late_ack(65536);
+  wrap_late_ack();
   wrap_timeout(8000);
   wrap_fast(1, 2, 0, 20000);
   wrap_fast(2, 0, 1, 20000);
 
-  // Every pair used crossed the wrap, and random traffic still completes
+  // Check that every pair used crossed the wrap and that random traffic still completes
   check(psn_diff(net.next_psn[0][1], net.open_psn) > below &&
             psn_diff(net.next_psn[0][2], net.open_psn) > below &&
             psn_diff(net.next_psn[1][2], net.open_psn) > below &&
