@@ -769,27 +769,16 @@ task automatic inject_good_ack(int node, frame f, int bad, int retires, input st
         "%s: retired %0d frames (%0d CQEs)", what, retires, hosts[node].cq_count - done_before));
 endtask
 
-// Late ACKs of frames retired across the wrap, and four frames open across it
+// Four frames open across the wrap, ACK PSNs around them, and late ACKs once they have retired
 task automatic wrap_late_ack();
   wqe list[$];
-  frame_rule first_ack, last_below;
-  frame stale_first, stale_below, stale_above;
+  frame late[$];
   int base, sent;
   int bad = 0;
   int bad_released = 0;
+  advance_psn(0, 1, -1, "retx_wrap_psn late ACKs up to the wrap");
 
-  // Keep the first ACK of the session and the one that retires the frame at 2^24 - 3
-  first_ack = net.faults.add_rule(1, 0, FT_ACK, SELECT_ANY, 1, 1, SELECT_COPY);
-  last_below = net.faults.add_rule(1, 0, FT_ACK, SELECT_ANY, 1, 1, SELECT_COPY, -2);
-  advance_psn(0, 1, -2, "retx_wrap_psn up to the wrap");
-  check(first_ack.kept.size() == 1 && last_below.kept.size() == 1,
-        "retx_wrap_psn: ACKs from the first PSN and below the wrap copied");
-  if (first_ack.kept.size() == 0 || last_below.kept.size() == 0) return;
-  stale_first = first_ack.kept[0];
-  stale_below = last_below.kept[0];
-  net.faults.clear_rules();
-
-  // Open PSNs 2^24 - 2 to 1 with their ACKs held
+  // Open PSNs 2^24 - 1 to 2 with their ACKs held
   base = net.next_psn[0][1];
   net.hold_pair[1][0] = 1;
   for (int i = 0; i < 4; i++) begin
@@ -800,11 +789,14 @@ task automatic wrap_late_ack();
   end
   sent = net.next_psn[0][1];
   hosts[0].cycles(1500);
+  foreach (net.held[i])
+  if (net.held[i].src_node == 1 && net.held[i].frame_type() == FT_ACK)
+    late.push_back(net.held[i].copy());
   $display("[%0t] retx_wrap_psn: PSNs %0d to %0d open, %0d ACKs held", $time, base,
-           psn_diff(sent, 1), net.held.size());
+           psn_diff(sent, 1), late.size());
+  check(late.size() > 0, "retx_wrap_psn: the ACKs of the open frames are held");
 
   // Deliver ACK PSNs outside the open range, on either side of the wrap
-  inject_bad_ack(0, stale_first.copy(), bad, "retx_wrap_psn first ACK of the session delivered late");
   inject_bad_ack(0, crafted_ack(1, 0, base - 1, 64'hF), bad,
                  "retx_wrap_psn ACK PSN one behind the base, SACK bits of the open frames");
   inject_bad_ack(0, crafted_ack(1, 0, sent + 1, 0), bad,
@@ -814,33 +806,32 @@ task automatic wrap_late_ack();
   inject_bad_ack(0, crafted_ack(1, 0, base + 24'h80_0000, 0), bad,
                  "retx_wrap_psn ACK PSN half the space away");
 
-  // Acknowledge the base, which retires nothing, then PSN 0, which retires the two frames below
-  // the wrap
+  // Acknowledge the base, which retires nothing, then the frames on both sides of the wrap
   inject_good_ack(0, crafted_ack(1, 0, base, 0), bad, 0, "retx_wrap_psn ACK PSN at the base");
-  inject_good_ack(0, crafted_ack(1, 0, 0, 0), bad, 2, "retx_wrap_psn ACK PSN 0");
+  inject_good_ack(0, crafted_ack(1, 0, base + 2, 0), bad, 2,
+                  "retx_wrap_psn ACK PSN two past the base");
 
-  // Release the held ACKs. Those behind PSN 0 are now stale, and the others retire the rest.
-  base = 0;
-  foreach (net.held[i]) begin
-    int ack_psn = net.held[i].field(51, 3);
-    if (net.held[i].src_node != 1 || net.held[i].frame_type() != FT_ACK) continue;
-    if (ack_psn == 1) stale_above = net.held[i].copy();
+  // Release the held ACKs. Those behind the new base are stale, and the others retire the rest.
+  base = (base + 2) & 24'hFF_FFFF;
+  foreach (late[i]) begin
+    int ack_psn = late[i].field(51, 3);
     if (psn_diff(ack_psn, base) > psn_diff(sent, base)) bad_released++;
     else base = ack_psn;
   end
-  $display("[%0t] retx_wrap_psn: %0d held ACKs released, %0d of them behind PSN 0", $time,
-           net.held.size(), bad_released);
+  $display("[%0t] retx_wrap_psn: %0d held ACKs released, %0d of them behind the base", $time,
+           late.size(), bad_released);
   net.release_held(1, 0);
-  finish_episode("retx_wrap_psn late ACKs", 50000);
+  finish_episode("retx_wrap_psn open across the wrap", 50000);
   bad += bad_released;
 
-  // Deliver ACKs of frames retired across the wrap once every frame has retired
-  inject_bad_ack(0, stale_below.copy(), bad, "retx_wrap_psn ACK below the wrap delivered late");
-  if (stale_above != null)
-    inject_bad_ack(0, stale_above.copy(), bad, "retx_wrap_psn ACK above the wrap delivered late");
+  // Move the base on, then deliver the held ACKs again and ACK PSNs below the wrap
+  advance_psn(0, 1, sent + 8, "retx_wrap_psn base moved on");
+  foreach (late[i])
+  inject_bad_ack(0, late[i].copy(), bad, $sformatf("retx_wrap_psn held ACK %0d delivered late", i));
   inject_bad_ack(0, crafted_ack(1, 0, -1, 64'h7), bad,
                  "retx_wrap_psn ACK PSN 2^24 - 1, SACK bits of the retired frames");
-  inject_good_ack(0, crafted_ack(1, 0, sent, 0), bad, 0, "retx_wrap_psn ACK PSN at the sent PSN");
+  inject_good_ack(0, crafted_ack(1, 0, net.next_psn[0][1], 0), bad, 0,
+                  "retx_wrap_psn ACK PSN at the sent PSN");
   counter_expect[0][CNT_RX_BAD_ACK] = bad;
   check_counters("retx_wrap_psn late ACKs");
 endtask
@@ -857,10 +848,10 @@ task automatic wrap_timeout(int rto);
   int first_ack;
   string label = "retx_wrap_psn timeout";
   hosts[0].write_reg(REG_RTO, rto);
-  advance_psn(0, 2, -2, "retx_wrap_psn timeout up to the wrap");
+  advance_psn(0, 2, -1, "retx_wrap_psn timeout up to the wrap");
   clear_all_counters();
 
-  // Lose every ACK of PSNs 2^24 - 2 to 1
+  // Lose every ACK of PSNs 2^24 - 1 to 2
   base = net.next_psn[0][2];
   first_ack = review_tx[2].size();
   rule = net.faults.add_rule(2, 0, FT_ACK, SELECT_ANY, 1, -1);
@@ -899,22 +890,22 @@ task automatic wrap_timeout(int rto);
   check_counters(label);
 endtask
 
-// A lost frame at 2^24 - 1 recovered from a SACK bitmap whose bits lie past the wrap
-task automatic wrap_fast(int src, int dst, bit gets, int rto);
+// Eight frames from 2^24 - 1, one of them lost and recovered from the SACK bitmap
+task automatic wrap_fast(int src, int dst, bit gets, int lost_index, int rto);
   wqe list[$];
   frame copies[$];
   frame_rule rule;
-  int first;
-  int lost = 24'hFF_FFFF;
+  int first, lost;
   int retx_start = net.retx_pair[src][dst];
   string label = $sformatf("retx_wrap_psn fast %s from node %0d", gets ? "GET frames" :
                                "PUT frames", src);
   hosts[src].write_reg(REG_RTO, rto);
-  advance_psn(src, dst, -4, $sformatf("%s up to the wrap", label));
+  advance_psn(src, dst, -1, $sformatf("%s up to the wrap", label));
   clear_all_counters();
 
-  // Send eight frames of 4096 bytes from 2^24 - 4 and lose the fourth
+  // Send eight frames of 4096 bytes and lose one
   first = net.next_psn[src][dst];
+  lost = (first + lost_index) & 24'hFF_FFFF;
   $display("[%0t] %s: PSN %0d lost of %0d to %0d", $time, label, lost, first,
            (first + 7) & 24'hFF_FFFF);
   for (int i = 0; i < 8; i++)
@@ -951,16 +942,18 @@ endtask
 task automatic test_retx_wrap_psn();
   int below = psn_diff(0, net.open_psn);
   if (NODES < 3) $fatal(1, "retx_wrap_psn needs three engines");
-  if (below < 8 || below > 200)
-    $fatal(1, "retx_wrap_psn needs sessions opened 8 to 200 PSNs below the wrap (OPEN_PSN %0d)",
+  if (below < 1 || below > 200)
+    $fatal(1, "retx_wrap_psn needs sessions opened 1 to 200 PSNs below the wrap (OPEN_PSN %0d)",
            net.open_psn);
   retx_bring_up(65536, 4096, 0);
   $display("[%0t] retx_wrap_psn: sessions open at PSN %0d, %0d below the wrap", $time,
            net.open_psn, below);
   wrap_late_ack();
   wrap_timeout(8000);
-  wrap_fast(1, 2, 0, 20000);
-  wrap_fast(2, 0, 1, 20000);
+
+  // Lose the frame at 2^24 - 1, so the SACK bits lie past the wrap, then the one at 0
+  wrap_fast(1, 2, 0, 0, 20000);
+  wrap_fast(2, 0, 1, 1, 20000);
 
   // Check that every pair used crossed the wrap and that random traffic still completes
   check(psn_diff(net.next_psn[0][1], net.open_psn) > below &&
