@@ -706,7 +706,9 @@ package mr_tb_pkg;
     int peer_epoch[MAX_NODES][NUM_PEERS];
     int epoch_opening[MAX_NODES][NUM_PEERS];
 
-    // Wire accounting per sender and destination
+    // Wire accounting per sender and destination. Every session opens at open_psn.
+    int open_psn;
+    int wrap_crossings;
     int next_psn[MAX_NODES][NUM_PEERS];
     wqe expected_records[MAX_NODES][NUM_PEERS][$];
     sent_frame outstanding[MAX_NODES][NUM_PEERS][$];
@@ -835,8 +837,8 @@ package mr_tb_pkg;
     function void peer_up(int node, int dest, int epoch);
       peer_state[node][dest] = PEER_UP;
       peer_epoch[node][dest] = epoch;
-      next_psn[node][dest] = 0;
-      last_ack_sent[node][dest] = 0;
+      next_psn[node][dest] = open_psn;
+      last_ack_sent[node][dest] = open_psn;
       req_by_psn[node][dest].delete();
       forget_atomics(node, dest);
       answered_atomics[node][dest].delete();
@@ -1075,6 +1077,7 @@ package mr_tb_pkg;
       check(psn == next_psn[node][dst], $sformatf(
             "%s: PSN in sequence (expected %0d)", tag, next_psn[node][dst]));
       next_psn[node][dst] = (psn + 1) & 24'hFF_FFFF;
+      if (psn == 0 && open_psn != 0) wrap_crossings++;
       s.psn = psn;
       for (int r = 0; r < f.b[62]; r++) begin
         int op = f.b[offset] >> 4;
