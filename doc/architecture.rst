@@ -185,8 +185,14 @@ the REQ frame stream.
   The body follows on ``m_body_*``, from body byte 0 in bits 7:0 of the
   first beat, ``m_body_last`` on its last beat.
 * Response credit: a per-peer count of GET and atomic records formed and not
-  retired, at most ``RESP_CREDIT``. ``credit_ret_*`` returns records when
-  their frame retires.
+  retired, at most ``RESP_CREDIT``. The count is taken when a frame closes
+  and ``credit_ret_*`` gives it back when the frame retires. Returns of
+  frames formed before ``peer_open_*`` are ignored after it: the open moves
+  the peer's count into a stale count and clears it, and each later return
+  is taken from the stale count while that is non-zero. This is exact
+  because a peer opens only when every frame of its old session has reached
+  the retire queue of reliability, which returns credit in retire order, so
+  the returns of one session all arrive before those of the next.
 * On ``peer_down_*`` the peer's queued slots are formed into flush frames
   (``m_frm_flush`` set) that carry no data, take no PSN and are never sent.
   Reliability completes their slots with PEER_DOWN. Unsent frames of the

@@ -126,6 +126,7 @@ module mr_tx_form #(
   reg [1:0] epoch_prev_reg;
   reg rec_room_reg;
   reg [CR_W-1:0] credit_used_reg[0:NUM_PEERS-1];
+  reg [CR_W-1:0] credit_stale_reg[0:NUM_PEERS-1];
   reg [FRAMES_CNT_W-1:0] frames_peer_reg[0:NUM_PEERS-1];
   reg [DESC_FIFO_ADDR_W+1:0] unpushed_reg[0:NUM_PEERS-1];
 
@@ -363,15 +364,28 @@ module mr_tx_form #(
   assign push_epoch = out_epoch_reg;
 
   // Response credit and frames per peer
+  // A peer opens only after every frame of its old session has reached the
+  // retire queue, which returns credit in order, so the old session's returns
+  // all come before the new one's. An open moves the credit still used into a
+  // stale count, and returns are charged to that count until it is empty.
   integer p;
   always @(posedge clk) begin
     for (p = 0; p < NUM_PEERS; p = p + 1) begin
-      if (rst || (peer_open_valid && peer_open_index == p[PEER_W-1:0])) begin
+      if (rst) begin
+        credit_used_reg[p]  <= {CR_W{1'b0}};
+        credit_stale_reg[p] <= {CR_W{1'b0}};
+      end else if (peer_open_valid && peer_open_index == p[PEER_W-1:0]) begin
         credit_used_reg[p] <= {CR_W{1'b0}};
+        credit_stale_reg[p] <= credit_stale_reg[p] + credit_used_reg[p]
+            - ((credit_ret_valid && credit_ret_peer == p[PEER_W-1:0]) ? {1'b0, credit_ret_records} : {CR_W{1'b0}});
       end else begin
         credit_used_reg[p] <= credit_used_reg[p]
             + ((closing && !run_flush_reg && run_peer_reg == p[PEER_W-1:0]) ? {1'b0, nresp_reg} : {CR_W{1'b0}})
-            - ((credit_ret_valid && credit_ret_peer == p[PEER_W-1:0]) ? {1'b0, credit_ret_records} : {CR_W{1'b0}});
+            - ((credit_ret_valid && credit_ret_peer == p[PEER_W-1:0] &&
+                credit_stale_reg[p] == {CR_W{1'b0}}) ? {1'b0, credit_ret_records} : {CR_W{1'b0}});
+        credit_stale_reg[p] <= credit_stale_reg[p]
+            - ((credit_ret_valid && credit_ret_peer == p[PEER_W-1:0] &&
+                credit_stale_reg[p] != {CR_W{1'b0}}) ? {1'b0, credit_ret_records} : {CR_W{1'b0}});
       end
 
       if (rst) begin
