@@ -4,7 +4,8 @@ module mr_packer_chk #(
     parameter integer SLOT_W = 10,
     parameter integer UNITS = 1024,
     parameter integer ROW_W = 8,
-    parameter integer SPARE_ROWS = 80
+    parameter integer SPARE_ROWS = 80,
+    parameter integer RESP_CREDIT = 32
 ) (
     input logic clk,
     input logic rst,
@@ -66,6 +67,11 @@ module mr_packer_chk #(
     input logic        credit_ret_valid,
     input logic [ 6:0] credit_ret_records,
     input logic [ 7:0] credit_used,
+    input logic [ 7:0] credit_stale,
+    input logic        credit_start,
+    input logic [ 7:0] credit_start_used,
+    input logic        credit_open,
+    input logic        credit_open_close,
     input logic        pend_dec,
     input logic [ 7:0] pend_count,
     input logic [10:0] free_units,
@@ -146,9 +152,21 @@ module mr_packer_chk #(
   a_body_overflow :
   assert property (!(body_push && body_full));
 
-  // Counters never underflow
+  // Counters never underflow. A return is charged to the stale credit of an
+  // earlier session while any is left, and to the session's own otherwise.
   a_credit_underflow :
-  assert property (credit_ret_valid |-> {1'b0, credit_ret_records} <= credit_used);
+  assert property (credit_ret_valid && credit_stale == 8'd0 |->
+                   {1'b0, credit_ret_records} <= credit_used);
+  a_credit_stale_underflow :
+  assert property (credit_ret_valid && credit_stale != 8'd0 |->
+                   {1'b0, credit_ret_records} <= credit_stale)
+  else $error("packer: credit return larger than the stale credit of its peer");
+  a_credit_range :
+  assert property (credit_start |-> credit_start_used <= RESP_CREDIT)
+  else $error("packer: frame started with more response credit used than the peer has");
+  a_credit_open_close :
+  assert property (credit_open |-> !credit_open_close)
+  else $error("packer: frame holding response credit closed as its peer opened");
   a_pending_underflow :
   assert property (pend_dec |-> pend_count != 8'd0);
   a_free_range :
@@ -206,7 +224,8 @@ bind mr_packer mr_packer_chk #(
     .SLOT_W(SLOT_W),
     .UNITS(PAYLOAD_BYTES / 16),
     .ROW_W(ROW_W),
-    .SPARE_ROWS(SPARE_ROWS)
+    .SPARE_ROWS(SPARE_ROWS),
+    .RESP_CREDIT(RESP_CREDIT)
 ) u_packer_chk (
     .clk(clk),
     .rst(rst),
@@ -258,6 +277,11 @@ bind mr_packer mr_packer_chk #(
     .credit_ret_valid(credit_ret_valid),
     .credit_ret_records(credit_ret_records),
     .credit_used(u_form.credit_used_reg[credit_ret_peer[PEER_W-1:0]]),
+    .credit_stale(u_form.credit_stale_reg[credit_ret_peer[PEER_W-1:0]]),
+    .credit_start(u_form.start),
+    .credit_start_used(u_form.credit_used_reg[u_form.pick_peer]),
+    .credit_open(peer_open_valid),
+    .credit_open_close(u_form.close_valid && u_form.close_peer == peer_open_index[PEER_W-1:0]),
     .pend_dec(u_fetch.dec_valid),
     .pend_count(u_fetch.dec_frame[FRAME_W] ? u_out.spare_pending_reg :
                 u_out.pending_reg[u_fetch.dec_frame[FRAME_W-1:0]]),

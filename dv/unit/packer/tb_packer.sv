@@ -22,6 +22,7 @@ module tb_packer;
   bit   small_mode;
   int   closed_peer = -1;
   bit   retx_mode;
+  bit   late_credit;
   int   num_requests;
   int   max_cycles;
   int   seed;
@@ -313,6 +314,7 @@ module tb_packer;
     bit sent;
     bit hold;
     bit retx_asked;
+    int session;
     byte first_body[$];
   } frame_t;
 
@@ -321,6 +323,7 @@ module tb_packer;
   int rx_psn[NUM_PEERS];
   int open_frames[NUM_PEERS];
   int credit_out[NUM_PEERS];
+  int session[NUM_PEERS];
   int frame_by_psn[int];
   int retire_at[int];
   int walk_queue[$];
@@ -351,6 +354,8 @@ module tb_packer;
   int min_free_at_retx = 1 << 20;
   bit bound_mode = 0;
   int max_closed_queue = 0;
+  bit credit_hold = 0;
+  int late_returns = 0;
 
   // Present PSNs and windows at the falling edge, as the epoch flags above
   always @(negedge clk) begin
@@ -390,6 +395,7 @@ module tb_packer;
       f.sent = 0;
       f.hold = 0;
       f.retx_asked = 0;
+      f.session = session[f.peer];
       f.psn = f.flush ? -1 : next_psn[f.peer];
       check(formed_valid && formed_count == m_frm_count && formed_epoch == m_frm_epoch,
             "formed pulse does not match the descriptor");
@@ -455,12 +461,16 @@ module tb_packer;
 
   always @(posedge clk) begin
     credit_ret_valid <= 1'b0;
-    if (!rst && credit_queue.size() > 0 && ($urandom_range(0, 3) != 0)) begin
+    if (!rst && !credit_hold && credit_queue.size() > 0 && ($urandom_range(0, 3) != 0)) begin
       automatic int idx = credit_queue.pop_front();
+      automatic int peer = frames[idx].peer;
       credit_ret_valid <= 1'b1;
-      credit_ret_peer <= 8'(frames[idx].peer);
+      credit_ret_peer <= 8'(peer);
       credit_ret_records <= 7'(frames[idx].resp);
-      credit_out[frames[idx].peer] -= frames[idx].flush ? 0 : frames[idx].resp;
+      // Count a return of a frame formed before the peer reopened against
+      // no session, as the packer must ignore it
+      if (frames[idx].session != session[peer]) late_returns++;
+      else credit_out[peer] -= frames[idx].flush ? 0 : frames[idx].resp;
     end
   end
 
@@ -928,6 +938,7 @@ module tb_packer;
     next_psn[p] = 0;
     rx_psn[p] = 0;
     credit_out[p] = 0;
+    session[p]++;
     offered_at_down[p] = 0;
     @(posedge clk);
     peer_open_valid <= 1'b0;
@@ -947,6 +958,7 @@ module tb_packer;
     rate_mode  = $test$plusargs("rate");
     small_mode = $test$plusargs("small");
     retx_mode = $test$plusargs("retx");
+    late_credit = $test$plusargs("late_credit");
     bound_mode = $value$plusargs("closed_peer=%d", closed_peer);
     if (!$value$plusargs("requests=%d", num_requests)) num_requests = rate_mode ? 6000 : 3000;
     max_cycles = rate_mode ? 40000 : 200000;
@@ -960,6 +972,7 @@ module tb_packer;
       rx_psn[p] = 0;
       open_frames[p] = 0;
       credit_out[p] = 0;
+      session[p] = 0;
     end
     offered_at_down = '0;
 
@@ -1053,6 +1066,12 @@ module tb_packer;
       while (appended < num_requests / 3) @(posedge clk);
       // Take a peer down that holds queued slots with +down_peer=N
       if (!$value$plusargs("down_peer=%d", down_peer)) down_peer = 7;
+      // Hold credit returns with +late_credit, so that those of the down
+      // peer's frames arrive after it opens again
+      if (late_credit) begin
+        credit_hold = 1;
+        repeat (200) @(posedge clk);
+      end
       // Take the peer down while a frame of it waits to be sent again
       if (retx_mode) begin
         longint t_wait = cycle;
@@ -1067,8 +1086,14 @@ module tb_packer;
       repeat (20) @(posedge clk);
       check(peer_slots[down_peer].size() == 0, "down peer still has queued slots");
       // Open the peer once quiet, with no frame of it left to retire
-      while (credit_queue.size() > 0 || peer_frames_open(down_peer)) @(posedge clk);
+      while ((!late_credit && credit_queue.size() > 0) || peer_frames_open(down_peer))
+        @(posedge clk);
       peer_open(down_peer);
+      if (late_credit) begin
+        $display("cycle %0d: %0d credit returns released after the open", cycle,
+                 credit_queue.size());
+        credit_hold = 0;
+      end
       while (appended < num_requests) begin
         @(posedge clk);
         if (cycle % 5000 == 0)
@@ -1084,9 +1109,14 @@ module tb_packer;
     end
 
     // Drain
-    while (!(free_slots.size() == SLOTS && packer_idle && walk_queue.size() == 0 && walk_idx < 0))
+    while (!(free_slots.size() == SLOTS && packer_idle && walk_queue.size() == 0 && walk_idx < 0 &&
+             credit_queue.size() == 0))
     @(posedge clk);
     repeat (10) @(posedge clk);
+    // Every peer has its whole response credit back
+    foreach (credit_out[p])
+      check(dut.u_form.credit_used_reg[p] == 0, $sformatf(
+            "peer %0d ends with %0d response credit used", p, dut.u_form.credit_used_reg[p]));
     foreach (peer_slots[p]) check(peer_slots[p].size() == 0, "slots left in a peer queue");
     foreach (frames[i]) check(frames[i].retired, "frame never retired");
     check(packer_idle && peer_tx_busy == '0, "packer not idle at the end");
@@ -1112,6 +1142,8 @@ module tb_packer;
       check(retx_dropped > 0, "no frame to send again was dropped at a peer down");
       if (!small_mode) check(retx_past_held > 0, "no frame was sent again past a held frame");
     end
+    if (late_credit)
+      check(late_returns > 0, "no credit return arrived after its peer opened again");
     if (bound_mode)
       check(max_closed_queue > 128, $sformatf(
             "only %0d slots queued for the closed peer", max_closed_queue));
