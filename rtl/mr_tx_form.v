@@ -100,6 +100,9 @@ module mr_tx_form #(
   // A record needs room for its round-up to the row as well
   localparam integer ROW_UNITS = 4;
   localparam integer CR_W = 8;
+  // Stale credit covers the frames in the retire queue of reliability (at
+  // most 18), each with up to RESP_CREDIT records, over several sessions
+  localparam integer STALE_W = CR_W + 2;
   localparam integer DESC_W = 1 + FRAME_W + PEER_W + SLOT_W + 7 + 7 + 2 + 9 + ROW_W;
   localparam integer REC_FIFO_ADDR_W = 3;
   localparam integer DESC_FIFO_ADDR_W = 2;
@@ -126,7 +129,7 @@ module mr_tx_form #(
   reg [1:0] epoch_prev_reg;
   reg rec_room_reg;
   reg [CR_W-1:0] credit_used_reg[0:NUM_PEERS-1];
-  reg [CR_W-1:0] credit_stale_reg[0:NUM_PEERS-1];
+  reg [STALE_W-1:0] credit_stale_reg[0:NUM_PEERS-1];
   reg [FRAMES_CNT_W-1:0] frames_peer_reg[0:NUM_PEERS-1];
   reg [DESC_FIFO_ADDR_W+1:0] unpushed_reg[0:NUM_PEERS-1];
 
@@ -373,19 +376,19 @@ module mr_tx_form #(
     for (p = 0; p < NUM_PEERS; p = p + 1) begin
       if (rst) begin
         credit_used_reg[p]  <= {CR_W{1'b0}};
-        credit_stale_reg[p] <= {CR_W{1'b0}};
+        credit_stale_reg[p] <= {STALE_W{1'b0}};
       end else if (peer_open_valid && peer_open_index == p[PEER_W-1:0]) begin
         credit_used_reg[p] <= {CR_W{1'b0}};
-        credit_stale_reg[p] <= credit_stale_reg[p] + credit_used_reg[p]
-            - ((credit_ret_valid && credit_ret_peer == p[PEER_W-1:0]) ? {1'b0, credit_ret_records} : {CR_W{1'b0}});
+        credit_stale_reg[p] <= credit_stale_reg[p] + {2'b00, credit_used_reg[p]}
+            - ((credit_ret_valid && credit_ret_peer == p[PEER_W-1:0]) ? {3'b000, credit_ret_records} : {STALE_W{1'b0}});
       end else begin
         credit_used_reg[p] <= credit_used_reg[p]
             + ((closing && !run_flush_reg && run_peer_reg == p[PEER_W-1:0]) ? {1'b0, nresp_reg} : {CR_W{1'b0}})
             - ((credit_ret_valid && credit_ret_peer == p[PEER_W-1:0] &&
-                credit_stale_reg[p] == {CR_W{1'b0}}) ? {1'b0, credit_ret_records} : {CR_W{1'b0}});
+                credit_stale_reg[p] == {STALE_W{1'b0}}) ? {1'b0, credit_ret_records} : {CR_W{1'b0}});
         credit_stale_reg[p] <= credit_stale_reg[p]
             - ((credit_ret_valid && credit_ret_peer == p[PEER_W-1:0] &&
-                credit_stale_reg[p] != {CR_W{1'b0}}) ? {1'b0, credit_ret_records} : {CR_W{1'b0}});
+                credit_stale_reg[p] != {STALE_W{1'b0}}) ? {3'b000, credit_ret_records} : {STALE_W{1'b0}});
       end
 
       if (rst) begin

@@ -67,7 +67,7 @@ module mr_packer_chk #(
     input logic        credit_ret_valid,
     input logic [ 6:0] credit_ret_records,
     input logic [ 7:0] credit_used,
-    input logic [ 7:0] credit_stale,
+    input logic [ 9:0] credit_stale,
     input logic        credit_start,
     input logic [ 7:0] credit_start_used,
     input logic        credit_open,
@@ -155,11 +155,11 @@ module mr_packer_chk #(
   // Counters never underflow. A return is charged to the stale credit of an
   // earlier session while any is left, and to the session's own otherwise.
   a_credit_underflow :
-  assert property (credit_ret_valid && credit_stale == 8'd0 |->
+  assert property (credit_ret_valid && credit_stale == 10'd0 |->
                    {1'b0, credit_ret_records} <= credit_used);
   a_credit_stale_underflow :
-  assert property (credit_ret_valid && credit_stale != 8'd0 |->
-                   {1'b0, credit_ret_records} <= credit_stale)
+  assert property (credit_ret_valid && credit_stale != 10'd0 |->
+                   {3'b000, credit_ret_records} <= credit_stale)
   else $error("packer: credit return larger than the stale credit of its peer");
   a_credit_range :
   assert property (credit_start |-> credit_start_used <= RESP_CREDIT)
