@@ -2,6 +2,8 @@
 
 # Simulation: compile and run one test top
 SIM_RUN := poppy sim --timescale 1ns/1ps
+# Build cache shared by the tests of one bench configuration, @DIR@ filled in
+SIM_CACHE := --cache @DIR@
 # Random initial state of one module, @SEED@ and @MODULE@ filled in per test
 SIM_RANDINIT := --two-state=random:@SEED@ --two-state-module @MODULE@
 
