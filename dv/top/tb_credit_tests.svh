@@ -428,8 +428,8 @@ endtask
 task automatic test_stall_peer();
   int stalled = NODES - 1;
   int rto, retry_limit;
-  check(NODES >= 4, "stall_peer runs with at least four engines");
-  if (NODES < 4) return;
+  check(NODES >= 3, "stall_peer runs with at least three engines");
+  if (NODES < 3) return;
   if (!$value$plusargs("RTO=%d", rto)) rto = 8192;
   if (!$value$plusargs("RETRY=%d", retry_limit)) retry_limit = 2;
 
