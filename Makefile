@@ -19,12 +19,16 @@ include dv/coverage/coverage.mk
 
 all: check
 
-# The test command. Its parts run side by side, each with its own jobs, and
-# every part runs to its end, so one failure does not hide another. Coverage
-# takes longest, so it starts first.
+# The test command. Its parts run side by side and share CHECK_JOBS job slots
+# through make's job server: each part holds one slot, and its builds, tests
+# and proofs take further slots as they come free. Every part runs to its end,
+# so one failure does not hide another. Coverage holds the longest builds and
+# tests, so it starts first.
 CHECK_PARTS := coverage test mutants lint elab formal
+CHECK_JOBS ?= $(shell nproc)
 check:
-	@$(MAKE) --no-print-directory -k -j$(words $(CHECK_PARTS)) $(CHECK_PARTS)
+	@$(MAKE) --no-print-directory -k -j$(CHECK_JOBS) $(CHECK_PARTS) \
+	  JOBS=$(CHECK_JOBS) COV_JOBS=$(CHECK_JOBS)
 
 # Lint: Verilator -Wall and slang on each shipped build
 lint:
@@ -37,8 +41,8 @@ lint:
 # Self-checking unit and top-level tests listed in dv/tests.list
 test:
 	@mkdir -p $(BUILD)/test
-	SIM_RUN='$(SIM_RUN)' SIM_RANDINIT='$(SIM_RANDINIT)' BUILD_DIR=$(BUILD)/test \
-	  JOBS=$(JOBS) bash dv/run_tests.sh dv/tests.list
+	SIM_RUN='$(SIM_RUN)' SIM_RANDINIT='$(SIM_RANDINIT)' SIM_CACHE='$(SIM_CACHE)' \
+	  BUILD_DIR=$(BUILD)/test JOBS=$(JOBS) bash dv/run_tests.sh dv/tests.list
 	@echo "test: decoding every captured TX frame"
 	find $(BUILD)/test -name '*.pcap' ! -name '*_bad_*' | sort | xargs sh dv/pcap_check.sh
 

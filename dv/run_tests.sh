@@ -1,14 +1,24 @@
-#!/bin/sh
+#!/bin/bash
 # Run the tests of a list file in parallel and report the totals
 #
 # List lines: NAME FILELIST TOP SEED FLAGS [PLUSARGS...]
 # FLAGS is "-" or a comma list of: xfail (known to fail, reported only),
 # randinit=MODULE (random initial state in MODULE).
+#
+# JOBS caps the tests that run at once. Under make -j the tests also take
+# their slots from make's job server, so that the parts of make check share
+# the processors. SIM_CACHE holds the simulator's cache option with @DIR@ for
+# its folder: the tests of one bench configuration then share one build.
 set -u
 list="$1"
 build="${BUILD_DIR:-build/test}"
 jobs="${JOBS:-2}"
+cache_option="${SIM_CACHE:-}"
 mkdir -p "$build"
+
+# Start every run with empty caches, so that no build of older sources is used
+rm -rf "$build/cache"
+mkdir -p "$build/cache"
 
 run_one() {
   name="$1"; flist="$2"; top="$3"; seed="$4"; flags="$5"; shift 5
@@ -20,10 +30,20 @@ run_one() {
       extra=$(printf '%s' "$SIM_RANDINIT" | sed "s/@SEED@/$seed/g; s/@MODULE@/$module/g")
       ;;
   esac
+
+  # One cache a bench configuration: file list, top, parameters and build options
+  if [ -n "$cache_option" ]; then
+    params=""
+    for arg in "$@"; do case "$arg" in -G*) params="$params $arg" ;; esac; done
+    key=$(printf '%s %s %s %s' "$flist" "$top" "$params" "$extra" | cksum | cut -d' ' -f1)
+    mkdir -p "$build/cache/$key"
+    extra="$extra $(printf '%s' "$cache_option" | sed "s|@DIR@|$build/cache/$key|g")"
+  fi
   echo "test: $name started"
   mkdir -p "$build/$name.cap"
+  start=$(date +%s)
   # shellcheck disable=SC2086
-  eval "$SIM_RUN $extra -f $flist --top $top --seed $seed +CAPTURE_DIR=$build/$name.cap $*" > "$log" 2>&1
+  eval "$SIM_RUN $extra -f $flist --top $top --seed $seed +CAPTURE_DIR=$build/$name.cap $*" > "$log" 2>&1 9>&-
   rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log"; then
     verdict=pass
@@ -32,16 +52,48 @@ run_one() {
   fi
   case ",$flags," in *,xfail,*) verdict="x$verdict" ;; esac
   echo "$verdict $name" > "$build/$name.result"
-  echo "test: $name $verdict (exit $rc)"
+  echo "test: $name $verdict (exit $rc) in $(($(date +%s) - start)) s"
 }
 
+# Find make's job server (GNU make 4.4 passes a named pipe)
+server=""
+for word in ${MAKEFLAGS:-}; do
+  case "$word" in --jobserver-auth=fifo:*) server="${word#--jobserver-auth=fifo:}" ;; esac
+done
+if [ -n "$server" ] && [ -p "$server" ]; then
+  exec 9<>"$server"
+  echo "test: slots from make's job server, at most $jobs at once"
+else
+  server=""
+fi
+
+# Longest first: the more engines a top-level test has, the earlier it starts
 rm -f "$build"/*.result
 grep -v '^[[:space:]]*#' "$list" | grep -v '^[[:space:]]*$' > "$build/list.txt"
+awk '{
+  weight = ($1 ~ /^top_/) ? 2 : 0
+  for (i = 6; i <= NF; i++) if ($i ~ /^-GNODES=/) weight = substr($i, 9) + 0
+  print weight "\t" $0
+}' "$build/list.txt" | sort -s -t "$(printf '\t')" -k1,1nr | cut -f2- > "$build/order.txt"
+
+# The first test runs in the slot make gave this script, every other one
+# takes a slot from the job server and gives it back when it ends
+own_slot=""
 while read -r line; do
-  # shellcheck disable=SC2086
-  (run_one $line) &
-  while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do sleep 1; done
-done < "$build/list.txt"
+  while [ "$(jobs -pr | wc -l)" -ge "$jobs" ]; do wait -n; done
+  token=""
+  if [ -n "$server" ] && [ -n "$own_slot" ] && kill -0 "$own_slot" 2>/dev/null; then
+    IFS= read -r -N 1 -u 9 token
+  fi
+  if [ -n "$token" ]; then
+    # shellcheck disable=SC2086
+    (run_one $line; printf '%s' "$token" >&9) &
+  else
+    # shellcheck disable=SC2086
+    (run_one $line) &
+    own_slot=$!
+  fi
+done < "$build/order.txt"
 wait
 
 passed=$(grep -l '^pass ' "$build"/*.result 2>/dev/null | wc -l)
