@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 # Line and branch coverage of the small build
+import errno
 import heapq
 import os
 import re
@@ -24,11 +25,14 @@ SKIPPED_CHECKERS = {
 # Random initial values come from --x-initial unique and the run's +verilator+rand+reset, so the
 # random-state tests stay meaningful. Modules are not inlined, so the engines of a multi-engine
 # bench share one copy of the design's code. No trace support is built.
+#
+# The split files are joined into 24 groups. Each compile spends about a second of processor time
+# reading the precompiled header, which made up most of a build of 540 small files.
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-initial", "unique", "--x-assign", "fast", "--timescale", "1ns/1ps",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-fno-inline",
-    "--output-split", "20000", "--output-split-cfuncs", "2000", "--output-groups", "0",
+    "--output-split", "20000", "--output-split-cfuncs", "2000", "--output-groups", "24",
 ]
 
 # Optimization of the generated C++. The model runs at -O1 and code that runs once at -O0. A file
@@ -41,6 +45,50 @@ OPT_LARGE = "-O0"
 LARGE_FILE = 3000000
 
 BUILD_JOBS = 1
+
+# Job slots. Under make -j the builds and tests take their slots from make's job server, so that
+# the parts of make check share the processors. The first job runs in the slot that make gave
+# this script, and every other one takes a token and gives it back when it ends.
+class Slots:
+    def __init__(self):
+        self.server = None
+        self.own_free = True
+        self.lock = threading.Lock()
+        for word in os.environ.get("MAKEFLAGS", "").split():
+            if word.startswith("--jobserver-auth=fifo:"):
+                try:
+                    self.server = os.open(word.split(":", 1)[1], os.O_RDWR | os.O_NONBLOCK)
+                except OSError:
+                    self.server = None
+
+    def take(self):
+        if self.server is None:
+            return None
+        while True:
+            with self.lock:
+                if self.own_free:
+                    self.own_free = False
+                    return None
+            try:
+                token = os.read(self.server, 1)
+                if token:
+                    return token
+            except OSError as error:
+                if error.errno != errno.EAGAIN:
+                    raise
+            time.sleep(0.2)
+
+    def give(self, token):
+        if self.server is None:
+            return
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.server, token)
+
+
+slots = Slots()
 
 root = os.environ["MR_ROOT"]
 here = os.path.join(root, "dv", "coverage")
@@ -81,6 +129,13 @@ def read_list(path):
     return tests
 
 
+def engines(test):
+    for param in test["params"]:
+        if param.startswith("-GNODES="):
+            return int(param[8:])
+    return 2 if test["top"] == "tb_top" else 1
+
+
 def model_name(test):
     suffix = "".join("_" + re.sub(r"\W", "", p[2:]) for p in test["params"])
     return test["top"] + suffix
@@ -98,15 +153,21 @@ def call(command, log):
 # Compile the generated C++ with the optimization levels above
 def compile_model(obj, top, log):
     lines = ["OPT_FAST = " + OPT_FAST, "OPT_SLOW = " + OPT_SLOW, "OPT_GLOBAL = " + OPT_GLOBAL]
+    large = []
     for name in sorted(os.listdir(obj)):
         if name.endswith(".cpp") and os.path.getsize(os.path.join(obj, name)) > LARGE_FILE:
+            large.append(name[:-4] + ".o")
             # Its own include replaces the precompiled header, which was built at OPT_FAST
             lines.append("%s.o: OPT_FAST = %s" % (name[:-4], OPT_LARGE))
             lines.append("%s.o: VK_PCH_I_FAST =" % name[:-4])
     with open(os.path.join(obj, "optimize.mk"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    return call(["make", "-C", obj, "-f", "V%s.mk" % top, "-f", "optimize.mk", "-j", str(BUILD_JOBS)],
-                log)
+    # The longest compile goes first. Under make's job server the compiler jobs take its slots,
+    # otherwise BUILD_JOBS of them run at once.
+    command = ["make", "-C", obj, "-f", "V%s.mk" % top, "-f", "optimize.mk"]
+    if slots.server is None:
+        command += ["-j", str(BUILD_JOBS)]
+    return call(command + large + ["default"], log)
 
 
 # Build one test top with coverage
@@ -236,22 +297,25 @@ def main():
         os.makedirs(os.path.join(build_dir, sub), exist_ok=True)
     start = time.time()
 
-    # Build every distinct test top once, the engine benches first. A model's tests are queued as
-    # soon as it is built, and the top-level tests, which run longest, go ahead of the remaining
-    # builds.
+    # Build every distinct test top once, the engine benches first and the most engines first. A
+    # model's tests are queued as soon as it is built, and the top-level tests, which run longest,
+    # go ahead of the remaining builds, again the most engines first.
     tests = read_list(list_path)
     models = {}
     for test in tests:
         models.setdefault(model_name(test), test)
     count = {key: sum(1 for t in tests if model_name(t) == key) for key in models}
-    order = sorted(models, key=lambda k: (not k.startswith("tb_top"), -count[k]))
-    print("coverage: %d tests on %d models, %d jobs" % (len(tests), len(models), jobs), flush=True)
+    order = sorted(models, key=lambda k: (not k.startswith("tb_top"), -engines(models[k]),
+                                          -count[k]))
+    print("coverage: %d tests on %d models, %d jobs%s" % (
+        len(tests), len(models), jobs, " from make's job server" if slots.server else ""),
+        flush=True)
     built = {}
     results = {}
     queue = []
     lock = threading.Condition()
     for number, key in enumerate(order):
-        heapq.heappush(queue, (1, number, "build", key))
+        heapq.heappush(queue, (1, 0, number, "build", key))
     active = [0]
 
     def worker():
@@ -262,21 +326,26 @@ def main():
                 if not queue:
                     lock.notify_all()
                     return
-                _, number, kind, item = heapq.heappop(queue)
+                _, _, number, kind, item = heapq.heappop(queue)
                 active[0] += 1
-            if kind == "build":
-                ok = build(item, models[item], build_dir)
-                with lock:
-                    built[item] = ok
-                    mine = [t for t in tests if model_name(t) == item] if ok else []
-                    for test in mine:
-                        rank = 0 if test["name"].startswith("top_") else 2
-                        heapq.heappush(queue, (rank, tests.index(test), "run", test["name"]))
-            else:
-                test = next(t for t in tests if t["name"] == item)
-                ok = run(test, model_name(test), build_dir, timeout)
-                with lock:
-                    results[item] = ok
+            token = slots.take()
+            try:
+                if kind == "build":
+                    ok = build(item, models[item], build_dir)
+                    with lock:
+                        built[item] = ok
+                        mine = [t for t in tests if model_name(t) == item] if ok else []
+                        for test in mine:
+                            rank = 0 if test["name"].startswith("top_") else 2
+                            heapq.heappush(queue, (rank, -engines(test), tests.index(test), "run",
+                                                   test["name"]))
+                else:
+                    test = next(t for t in tests if t["name"] == item)
+                    ok = run(test, model_name(test), build_dir, timeout)
+                    with lock:
+                        results[item] = ok
+            finally:
+                slots.give(token)
             with lock:
                 active[0] -= 1
                 lock.notify_all()
