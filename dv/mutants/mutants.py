@@ -2,11 +2,14 @@
 """Deliberate test bugs: draw RTL lines, apply one fault each to a copy, run."""
 
 import csv
+import errno
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.csv")
@@ -37,6 +40,61 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(
     r"\b(if|else|case|valid|ready|state|count|full|empty|last|done|busy|"
     r"epoch|credit|ptr|head|tail|pending|grant|_reg\s*<=\s*1'b)", re.I)
+
+
+class Slots:
+    """Job slots from make's job server under make -j, so that the parts of make
+    check share the processors; the first job runs in the slot make gave this
+    script. Without a job server JOBS threads run at once."""
+
+    def __init__(self):
+        self.server = None
+        self.own_free = True
+        self.lock = threading.Lock()
+        for word in os.environ.get("MAKEFLAGS", "").split():
+            if word.startswith("--jobserver-auth=fifo:"):
+                try:
+                    self.server = os.open(word.split(":", 1)[1], os.O_RDWR | os.O_NONBLOCK)
+                except OSError:
+                    self.server = None
+
+    def take(self):
+        if self.server is None:
+            return None
+        while True:
+            with self.lock:
+                if self.own_free:
+                    self.own_free = False
+                    return None
+            try:
+                token = os.read(self.server, 1)
+                if token:
+                    return token
+            except OSError as error:
+                if error.errno != errno.EAGAIN:
+                    raise
+            time.sleep(0.2)
+
+    def give(self, token):
+        if self.server is None:
+            return
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.server, token)
+
+
+SLOTS = Slots()
+
+
+def in_slot(function, *args):
+    """Run one job in a job slot."""
+    token = SLOTS.take()
+    try:
+        return function(*args)
+    finally:
+        SLOTS.give(token)
 
 
 def rtl_lines(units):
@@ -204,7 +262,7 @@ def read_proofs():
     return proofs
 
 
-def prove(row, config):
+def prove(row, config, jobs=2):
     """Prove the mutated file equal to the design; anything but a pass fails."""
     work = os.path.join(ROOT, "build", "mutants", "equiv", row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -223,7 +281,7 @@ def prove(row, config):
     log = os.path.join(work, "eqy.log")
     try:
         with open(log, "w") as handle:
-            code = subprocess.run(["eqy", "-f", "-j", "2", job], cwd=work, stdout=handle,
+            code = subprocess.run(["eqy", "-f", "-j", str(jobs), job], cwd=work, stdout=handle,
                                   stderr=subprocess.STDOUT, timeout=900).returncode
     except (OSError, subprocess.TimeoutExpired) as error:
         print("mutants: %s proof did not finish: %s" % (row["id"], error))
@@ -281,8 +339,24 @@ def run(selected_units, sim_run, sim_elab, tests_list):
     rows = read_table()
     chosen = [r for r in rows if not selected_units or r["unit"] in selected_units]
     jobs = int(os.environ.get("JOBS", "4"))
+    proofs = read_proofs()
+    proved = {}
+
+    # A row with an equivalence proof is proved as soon as it survives, beside the other rows.
+    # The proof runs its partitions in four job slots when make's job server gives them.
+    def check(row):
+        verdict = run_one(row, sim_run, sim_elab, tests)
+        if verdict == "survived" and row["id"] in proofs:
+            extra = [SLOTS.take() for _ in range(3)] if SLOTS.server is not None else []
+            try:
+                proved[row["id"]] = prove(row, proofs[row["id"]], 1 + len(extra) if extra else 2)
+            finally:
+                for token in extra:
+                    SLOTS.give(token)
+        return verdict
+
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        verdicts = list(pool.map(lambda r: run_one(r, sim_run, sim_elab, tests), chosen))
+        verdicts = list(pool.map(lambda r: in_slot(check, r), chosen))
     for row, verdict in zip(chosen, verdicts):
         row["result"] = verdict
         print("mutants: %s %s %s:%s by %s: %s" % (row["id"], row["unit"], row["file"],
@@ -298,10 +372,9 @@ def run(selected_units, sim_run, sim_elab, tests_list):
     if len(waivers) > 2:
         print("mutants: %d waivers, at most 2 are allowed" % len(waivers))
         return False
-    proofs = read_proofs()
     for index, row in enumerate(chosen):
         if verdicts[index] == "survived" and row["id"] in proofs:
-            if prove(row, proofs[row["id"]]):
+            if proved.get(row["id"]):
                 verdicts[index] = "equivalent"
                 row["result"] = "survived, proved equivalent"
             else:
