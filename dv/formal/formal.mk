@@ -5,7 +5,11 @@ FORMAL_DIR ?= $(BUILD)/formal
 
 .PHONY: formal
 
-FORMAL_NAMES := $(basename $(notdir $(FORMAL_SBY)))
+# The longest proofs start first, so that under make -j none of them is left
+# to run alone at the end
+FORMAL_LONG := mr_axi_port mr_issue_window mr_reliability mr_rel_sent mr_commit mr_atomic
+FORMAL_ALL := $(basename $(notdir $(FORMAL_SBY)))
+FORMAL_NAMES := $(filter $(FORMAL_ALL),$(FORMAL_LONG)) $(filter-out $(FORMAL_LONG),$(FORMAL_ALL))
 
 # Run every proof, side by side under make -j
 formal: $(addprefix formal-,$(FORMAL_NAMES))
