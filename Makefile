@@ -23,12 +23,13 @@ all: check
 # through make's job server: each part holds one slot, and its builds, tests
 # and proofs take further slots as they come free. Every part runs to its end,
 # so one failure does not hide another. Coverage holds the longest builds and
-# tests, so it starts first.
+# tests, so it starts first, and the simulator tests and mutants take at most
+# half the slots, which leaves room for its builds.
 CHECK_PARTS := coverage test mutants lint elab formal
 CHECK_JOBS ?= $(shell nproc)
 check:
 	@$(MAKE) --no-print-directory -k -j$(CHECK_JOBS) $(CHECK_PARTS) \
-	  JOBS=$(CHECK_JOBS) COV_JOBS=$(CHECK_JOBS)
+	  JOBS=$$(( ($(CHECK_JOBS) + 1) / 2 )) COV_JOBS=$(CHECK_JOBS)
 
 # Lint: Verilator -Wall and slang on each shipped build
 lint:

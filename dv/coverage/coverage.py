@@ -4,6 +4,7 @@ import errno
 import heapq
 import os
 import re
+import select
 import subprocess
 import sys
 import threading
@@ -69,6 +70,9 @@ class Slots:
                 if self.own_free:
                     self.own_free = False
                     return None
+            # Wait for a token as make and the other parts do, and look at the own slot again
+            # now and then
+            select.select([self.server], [], [], 0.5)
             try:
                 token = os.read(self.server, 1)
                 if token:
@@ -76,7 +80,6 @@ class Slots:
             except OSError as error:
                 if error.errno != errno.EAGAIN:
                     raise
-            time.sleep(0.2)
 
     def give(self, token):
         if self.server is None:

@@ -5,11 +5,11 @@ import csv
 import errno
 import os
 import re
+import select
 import shutil
 import subprocess
 import sys
 import threading
-import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.csv")
@@ -66,6 +66,9 @@ class Slots:
                 if self.own_free:
                     self.own_free = False
                     return None
+            # Wait for a token as make and the other parts do, and look at the own slot again
+            # now and then
+            select.select([self.server], [], [], 0.5)
             try:
                 token = os.read(self.server, 1)
                 if token:
@@ -73,7 +76,6 @@ class Slots:
             except OSError as error:
                 if error.errno != errno.EAGAIN:
                     raise
-            time.sleep(0.2)
 
     def give(self, token):
         if self.server is None:
