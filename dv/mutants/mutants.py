@@ -344,21 +344,24 @@ def run(selected_units, sim_run, sim_elab, tests_list):
     proofs = read_proofs()
     proved = {}
 
-    # A row with an equivalence proof is proved as soon as it survives, beside the other rows.
-    # The proof runs its partitions in four job slots when make's job server gives them.
+    # A row with an equivalence proof runs first and is proved as soon as it survives, beside the
+    # other rows. Under make's job server the proof runs its partitions in four job slots, which
+    # it takes after its simulation has given back its own.
     def check(row):
-        verdict = run_one(row, sim_run, sim_elab, tests)
+        verdict = in_slot(run_one, row, sim_run, sim_elab, tests)
         if verdict == "survived" and row["id"] in proofs:
-            extra = [SLOTS.take() for _ in range(3)] if SLOTS.server is not None else []
+            held = [SLOTS.take() for _ in range(4)] if SLOTS.server is not None else []
             try:
-                proved[row["id"]] = prove(row, proofs[row["id"]], 1 + len(extra) if extra else 2)
+                proved[row["id"]] = prove(row, proofs[row["id"]], len(held) or 2)
             finally:
-                for token in extra:
+                for token in held:
                     SLOTS.give(token)
         return verdict
 
+    order = sorted(chosen, key=lambda r: r["id"] not in proofs)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        verdicts = list(pool.map(lambda r: in_slot(check, r), chosen))
+        done = dict(zip([r["id"] for r in order], pool.map(check, order)))
+    verdicts = [done[r["id"]] for r in chosen]
     for row, verdict in zip(chosen, verdicts):
         row["result"] = verdict
         print("mutants: %s %s %s:%s by %s: %s" % (row["id"], row["unit"], row["file"],
