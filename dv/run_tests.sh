@@ -81,10 +81,12 @@ awk '{
 own_slot=""
 while read -r line; do
   while [ "$(jobs -pr | wc -l)" -ge "$jobs" ]; do wait -n; done
+  # Wait for a token while the own slot is busy, and look at the own slot again now and then
   token=""
-  if [ -n "$server" ] && [ -n "$own_slot" ] && kill -0 "$own_slot" 2>/dev/null; then
-    IFS= read -r -N 1 -u 9 token
-  fi
+  while [ -n "$server" ] && [ -n "$own_slot" ] && kill -0 "$own_slot" 2>/dev/null; do
+    IFS= read -r -N 1 -t 0.5 -u 9 token && break
+    token=""
+  done
   if [ -n "$token" ]; then
     # shellcheck disable=SC2086
     (run_one $line; printf '%s' "$token" >&9) &

@@ -345,14 +345,14 @@ def run(selected_units, sim_run, sim_elab, tests_list):
     proved = {}
 
     # A row with an equivalence proof runs first and is proved as soon as it survives, beside the
-    # other rows. Under make's job server the proof runs its partitions in four job slots, which
-    # it takes after its simulation has given back its own.
+    # other rows. The proof runs its partitions two at a time, in two job slots under make's job
+    # server, which it takes after its simulation has given back its own.
     def check(row):
         verdict = in_slot(run_one, row, sim_run, sim_elab, tests)
         if verdict == "survived" and row["id"] in proofs:
-            held = [SLOTS.take() for _ in range(4)] if SLOTS.server is not None else []
+            held = [SLOTS.take() for _ in range(2)] if SLOTS.server is not None else []
             try:
-                proved[row["id"]] = prove(row, proofs[row["id"]], len(held) or 2)
+                proved[row["id"]] = prove(row, proofs[row["id"]])
             finally:
                 for token in held:
                     SLOTS.give(token)
