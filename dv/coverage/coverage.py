@@ -321,6 +321,8 @@ def main():
         heapq.heappush(queue, (1, 0, number, "build", key))
     active = [0]
 
+    # A worker takes a job slot first and then the most urgent job, so that the order holds
+    # however the slots come free
     def worker():
         while True:
             with lock:
@@ -329,9 +331,13 @@ def main():
                 if not queue:
                     lock.notify_all()
                     return
+            token = slots.take()
+            with lock:
+                if not queue:
+                    slots.give(token)
+                    continue
                 _, _, number, kind, item = heapq.heappop(queue)
                 active[0] += 1
-            token = slots.take()
             try:
                 if kind == "build":
                     ok = build(item, models[item], build_dir)

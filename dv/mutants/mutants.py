@@ -90,15 +90,6 @@ class Slots:
 SLOTS = Slots()
 
 
-def in_slot(function, *args):
-    """Run one job in a job slot."""
-    token = SLOTS.take()
-    try:
-        return function(*args)
-    finally:
-        SLOTS.give(token)
-
-
 def rtl_lines(units):
     """Candidate lines: assignments and conditions inside unit bodies."""
     out = []
@@ -347,8 +338,22 @@ def run(selected_units, sim_run, sim_elab, tests_list):
     # A row with an equivalence proof runs first and is proved as soon as it survives, beside the
     # other rows. The proof runs its partitions two at a time, in two job slots under make's job
     # server, which it takes after its simulation has given back its own.
-    def check(row):
-        verdict = in_slot(run_one, row, sim_run, sim_elab, tests)
+    order = sorted(chosen, key=lambda r: r["id"] not in proofs)
+    lock = threading.Lock()
+
+    # A worker takes a job slot first and then the next row, so that the order holds
+    def check(_):
+        token = SLOTS.take()
+        with lock:
+            if not order:
+                SLOTS.give(token)
+                return None
+            row = order.pop(0)
+        try:
+            verdict = run_one(row, sim_run, sim_elab, tests)
+        finally:
+            SLOTS.give(token)
+        done[row["id"]] = verdict
         if verdict == "survived" and row["id"] in proofs:
             held = [SLOTS.take() for _ in range(2)] if SLOTS.server is not None else []
             try:
@@ -358,9 +363,9 @@ def run(selected_units, sim_run, sim_elab, tests_list):
                     SLOTS.give(token)
         return verdict
 
-    order = sorted(chosen, key=lambda r: r["id"] not in proofs)
+    done = {}
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        done = dict(zip([r["id"] for r in order], pool.map(check, order)))
+        list(pool.map(check, range(len(chosen))))
     verdicts = [done[r["id"]] for r in chosen]
     for row, verdict in zip(chosen, verdicts):
         row["result"] = verdict
