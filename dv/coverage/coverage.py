@@ -160,9 +160,10 @@ def compile_model(obj, top, log):
     for name in sorted(os.listdir(obj)):
         if name.endswith(".cpp") and os.path.getsize(os.path.join(obj, name)) > LARGE_FILE:
             large.append(name[:-4] + ".o")
-            # Its own include replaces the precompiled header, which was built at OPT_FAST
-            lines.append("%s.o: OPT_FAST = %s" % (name[:-4], OPT_LARGE))
-            lines.append("%s.o: VK_PCH_I_FAST =" % name[:-4])
+            # Its own include replaces the precompiled header, which was built at OPT_FAST. The
+            # settings are private, or the header built for this file would take them too.
+            lines.append("%s.o: private OPT_FAST = %s" % (name[:-4], OPT_LARGE))
+            lines.append("%s.o: private VK_PCH_I_FAST =" % name[:-4])
     with open(os.path.join(obj, "optimize.mk"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     # The longest compile goes first. Under make's job server the compiler jobs take its slots,
