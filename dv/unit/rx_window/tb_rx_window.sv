@@ -435,6 +435,40 @@ module tb_rx_window;
     complete(21, 41, 0);
     check_ack(21);
 
+    $display("window: ACK requests released while peers open");
+    // Release a request in cycles where another peer opens
+    @(negedge clk);
+    peer_open_valid = 1'b1;
+    peer_open_index = 8'd27;
+    model_open(27);
+    s_ackreq_valid = 1'b1;
+    s_ackreq_peer  = 8'd26;
+    requested[26]++;
+    @(negedge clk);
+    s_ackreq_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    peer_open_valid = 1'b0;
+    expect_release(26, 1);
+
+    // Drop a request whose own peer opens in its release cycle
+    @(negedge clk);
+    s_ackreq_valid = 1'b1;
+    s_ackreq_peer  = 8'd28;
+    requested[28]++;
+    @(negedge clk);
+    s_ackreq_valid  = 1'b0;
+    peer_open_valid = 1'b1;
+    peer_open_index = 8'd28;
+    model_open(28);
+    @(negedge clk);
+    peer_open_valid = 1'b0;
+    repeat (10) @(negedge clk);
+    checks++;
+    if (released[28] != 0) begin
+      $error("src 28: ACK request released in the cycle its peer opened");
+      errors++;
+    end
+
     $display("window: ACK requests of sources out of range");
     ack_request(NUM_PEERS);
     ack_request(255);
