@@ -5,9 +5,12 @@ COV_JOBS ?= 4
 # Compile jobs within one model build, so that the long engine builds do not
 # hold the run at one compile at a time
 COV_BUILD_JOBS ?= 3
+# Limit of one test in seconds. The reopen sweeps run about 1,400 s under
+# Verilator, against about 300 s in the main simulator.
+COV_TIMEOUT ?= 3600
 
 .PHONY: coverage
 
 coverage:
 	@mkdir -p $(COV_BUILD)
-	COV_JOBS=$(COV_JOBS) COV_BUILD_JOBS=$(COV_BUILD_JOBS) python3 dv/coverage/coverage.py dv/tests.list $(COV_BUILD)
+	COV_JOBS=$(COV_JOBS) COV_BUILD_JOBS=$(COV_BUILD_JOBS) COV_TIMEOUT=$(COV_TIMEOUT) python3 dv/coverage/coverage.py dv/tests.list $(COV_BUILD)
