@@ -168,7 +168,7 @@ Offset   Name            Acc   Reset       Description
                                            pointers
 0x008C   CQ_HEAD         RW    0           [15:0] CQEs consumed by software
 0x0090   CQ_TAIL         RO    0           [15:0] CQEs written
-0x0100   COUNTERS        RC    0           32 counters, 4 bytes each (see below)
+0x0100   COUNTERS        RC    0           64 counters, 4 bytes each (see below)
 0x1000   PEERS           RW    see below   16 bytes a peer, peers 0 to 127
 0x2000   KEYS            RW    0           32 bytes a window, windows 0 to 15
 =======  ==============  ====  ==========  ================================================
@@ -186,8 +186,13 @@ SQ_SIZE and CQ_SIZE must only be written while CTRL.ENABLE is 0 and
 STATUS.IDLE is 1. Writing SQ_SIZE sets SQ_TAIL and SQ_HEAD to 0, and writing
 CQ_SIZE sets CQ_HEAD and CQ_TAIL to 0.
 
-Counters are 32 bits and saturate at all ones. They are read-only, and
-writing any value to a counter clears it (RC in the table).
+Counters are 32 bits wide and saturate at all ones, except the six byte
+counters, which are 64 bits wide at two consecutive indexes (low word first)
+and wrap. Reading the low word of a byte counter captures its high word, and
+the next read of the high word returns the captured value, so software reads
+the low word first. Writing any value to a counter clears it (RC in the
+table), and writing either word of a byte counter clears the whole counter.
+Indexes 62 and 63 read as zero.
 
 =====  ====================  ======================================================
 Index  Name                  Counts
@@ -199,34 +204,74 @@ Index  Name                  Counts
 3      RX_BAD_IP_CSUM        IPv4 header checksum errors
 4      RX_BAD_UDP            wrong UDP destination port or length
 5      RX_BAD_TRANSPORT      wrong transport version, type or destination node
-6      RX_BAD_SOURCE         source node out of range or on the other port
+6      RX_BAD_SOURCE         source node out of range
 7      RX_BAD_EPOCH          session epoch differs from the peer entry's
-8      RX_BAD_RECORDS        record count does not match the bytes carried
+8      RX_BAD_RECORDS        records that do not match the record count, the bytes
+                             carried or the frame type
 9      RX_BAD_LENGTH         frame shorter than 64 bytes or longer than 5,184
 10     RX_DUP_REQ            completed REQ frames received again and answered again
 11     RX_EXECUTING          REQ frames received again while still executing
 12     RX_OUT_OF_WINDOW      REQ frames outside the receive window
-13     RX_BAD_ACK            acknowledgments outside the sent range
+13     RX_BAD_ACK            acknowledgments outside the sent range, and frames
+                             with a SACK bit at or above the sent PSN
 14     RX_DUP_RESP           RESP frames for a descriptor already answered or retired
 15     RX_STRAY_RESP         RESP frames for a PSN that is not outstanding
 16     RX_DUP_NO_SPACE       duplicates not answered for lack of response descriptors
-17     RX_KEY_FAIL           records failing a key, bounds or rights check
-18     RX_NAK                NAK frames received
-19     RX_WRONG_LANE         frames arriving on the other port
+17     RX_KEY_FAIL           new REQ frames refused by a key, bounds, rights or
+                             alignment check
+18     RX_NAK                NAK frames accepted
+19     RX_WRONG_LANE         frames arriving on the other port (large build)
 20     RX_PEER_DOWN          frames from a source that is not UP
 21     RX_FRAMES             frames accepted
 22     TX_REQ                REQ frames sent, frames sent again included
 23     TX_RESP               RESP frames sent
-24     TX_ACK                ACK frames sent
-25     WQE_ERRORS            WQEs failing validation
+24     TX_ACK                ACK frames sent, NAK frames included
+25     WQE_ERRORS            WQEs failing validation, every status
 26     RETRANSMITS           REQ frames sent again
 27     TIMEOUTS              retransmit timer expiries
 28     CQ_FULL_STALLS        cycles commit waits on a full completion ring
 29     MEM_ERRORS            AXI4 responses other than OKAY
+30     RX_ACK_UNSENT         the part of RX_BAD_ACK whose ACK PSN is at or above
+                             the sent PSN and less than 2\ :sup:`23` above it
+31     RX_ACK_RETIRED        the rest of RX_BAD_ACK's out-of-range ACK PSNs
+                             (below the oldest unretired PSN)
+32     WQE_BAD_OPCODE        WQEs completed with BAD_OPCODE
+33     WQE_BAD_FLAGS         WQEs completed with BAD_FLAGS
+34     WQE_BAD_BLOCKS        WQEs completed with BAD_BLOCKS
+35     WQE_BAD_LENGTH        WQEs completed with BAD_LENGTH
+36     WQE_BAD_ALIGN         WQEs completed with BAD_ALIGN
+37     WQE_BAD_DEST          WQEs completed with BAD_DEST
+38     WQE_DEST_NOT_UP       WQEs completed with DEST_NOT_UP
+39     WQE_OVER_MTU          WQEs completed with OVER_MTU
+40     WQE_BAD_LKEY          WQEs completed with BAD_LKEY
+41     RETX_TIMEOUT          REQ frames sent again after a timer expiry
+42     RETX_SACK             REQ frames sent again by fast retransmission
+43     RETRY_LIMIT           destinations taken DOWN at the retry limit
+44     TX_NAK                NAK frames sent
+45     TX_THROTTLE           frames sent with THROTTLE set
+46     RX_THROTTLE           accepted frames with THROTTLE set
+47     RX_REQ                REQ frames accepted by the receive checks
+48     RX_RESP               RESP frames accepted by the receive checks
+49     RX_ACK                ACK frames accepted by the receive checks, NAK
+                             frames included
+50–51  TX_REQ_BYTES          bytes of REQ frames sent (64 bits)
+52–53  TX_RESP_BYTES         bytes of RESP frames sent (64 bits)
+54–55  TX_ACK_BYTES          bytes of ACK and NAK frames sent (64 bits)
+56–57  RX_REQ_BYTES          bytes of REQ frames accepted (64 bits)
+58–59  RX_RESP_BYTES         bytes of RESP frames accepted (64 bits)
+60–61  RX_ACK_BYTES          bytes of ACK and NAK frames accepted (64 bits)
 =====  ====================  ======================================================
 
-Counters 17, 18 and 19 count events of features that are not built in
-this release and stay at zero.
+In this release the register file has counters 0 to 31 only, and counters
+17, 18 and 19 stay at zero, because the record key checks, NAKs and the
+second port are not built yet. Indexes 32 to 61 read as zero.
+
+Frame bytes are counted as they cross the stream port, from the destination
+MAC address to the last payload byte. A frame is counted as sent when the MAC
+takes its last beat, and as accepted when it passes the receive checks
+(RX_FRAMES), before the PSN window or any later step decides what to do with
+it. RX_FRAMES equals RX_REQ + RX_RESP + RX_ACK, and RETRANSMITS equals
+RETX_TIMEOUT + RETX_SACK. WQE_ERRORS equals the sum of counters 32 to 40.
 
 Interrupt
 ~~~~~~~~~
@@ -291,6 +336,9 @@ complete with DEST_NOT_UP or PEER_DOWN):
 * ACK and RESP frames from the peer are dropped (RX_PEER_DOWN), and so are
   REQ frames.
 
+Going UP also ends the responder's error state for the peer (see
+Protection).
+
 Key table
 ~~~~~~~~~
 
@@ -298,9 +346,24 @@ Window ``k`` has a 32-byte entry at 0x2000 + 32·k: base address (0x00 low,
 0x04 high), length in bytes (0x08) and an access word (0x0C) with [11:0] tag,
 [16] local read, [17] local write, [18] remote read, [19] remote write, [20]
 remote atomic and [31] valid. A key is 16 bits, with the window index in
-bits 3:0 and the tag in bits 15:4. The key checks are not built in this
-release: keys are carried in WQEs and records but not checked, and no write
-is refused.
+bits 3:0 and the tag in bits 15:4. The window covers the bytes from its base
+to base + length − 1, so a window of length 0 covers nothing.
+
+An access of LENGTH bytes at address A with key K passes the key check when
+window K[3:0] is valid, its tag equals K[15:4], A is at least the base,
+A + LENGTH is at most base + length (both sums taken without wrapping past
+2\ :sup:`64`, so a sum that would wrap fails) and the window grants the
+access's right. The decoder checks local keys (see Validation), and the
+responder checks the remote key of every record of a new REQ frame (see
+Protection).
+
+Each word of an entry takes effect on its own, from the second cycle after
+the write's B response, and a check that has passed is never repeated. So
+software that changes a window in use first clears valid, then waits until no
+request that uses the window is in flight (STATUS.IDLE for local keys, and
+for remote keys every peer that may use it quiet or DOWN), writes the other
+words and sets valid last. A WQE decoded or a record checked before the
+write completes under the old entry.
 
 Submission ring and WQE format
 ------------------------------
@@ -358,12 +421,16 @@ flag on a failing WQE still opens a new fence epoch.
 4   BLOCKS is 1 + ceil(LENGTH/32) for an inline PUT (LENGTH ≤ 96)   BAD_BLOCKS
     and 1 otherwise
 5   LENGTH is 1 to 4,096 for PUT and GET, at most 96 inline, and 8  BAD_LENGTH
-    for FADD and CAS
+    for FADD and CAS, and RADDR + LENGTH does not wrap past
+    2\ :sup:`64`
 6   RADDR is 8-byte aligned for FADD and CAS                        BAD_ALIGN
 7   DEST is below the number of peers                               BAD_DEST
 8   DEST is UP                                                      DEST_NOT_UP
 9   the data (PUT) or response data (GET) padded to 16 bytes, or    OVER_MTU
     16 bytes for an atomic, is at most MTU
+10  LKEY passes the key check (see Key table) for LENGTH bytes at     BAD_LKEY
+    LADDR, with the local read right for a PUT and the local write
+    right for a GET (not for an inline PUT, FADD or CAS)
 ==  ==============================================================  ============
 
 NOPs are checked only against checks 1 to 4. Whatever the checks find, a WQE
@@ -407,10 +474,10 @@ Code  Name             Meaning
 0x06  BAD_DEST         validation check 7
 0x07  DEST_NOT_UP      validation check 8
 0x08  OVER_MTU         validation check 9
-0x09  BAD_LKEY         local key check (later release)
+0x09  BAD_LKEY         validation check 10
 0x10  PEER_DOWN        the peer went DOWN before the request was answered
 0x11  RETRY_EXCEEDED   the retry limit was reached
-0x12  REMOTE_ACCESS    the peer refused the request (later release)
+0x12  REMOTE_ACCESS    the peer refused the request with a NAK
 ====  ===============  ===========================================================
 
 A NOP completes with OK once every earlier WQE has completed. It is never
@@ -447,13 +514,14 @@ Offset   Bytes  Field
 44       1      source node id
 45       1      destination node id
 46       1      session epoch of the sender's peer entry for the destination
-47       1      NAK code, 0 (NAKs come in a later release)
-48       3      PSN: REQ, the frame's PSN; RESP, the PSN of the REQ it answers; ACK, 0
+47       1      NAK code: 0, or 1 (REMOTE_ACCESS) in a NAK frame
+48       3      PSN: REQ, the frame's PSN; RESP, the PSN of the REQ it answers; ACK, 0;
+                NAK, the refused PSN
 51       3      ACK PSN: every REQ PSN from the destination below it is completed
 54       8      SACK bitmap: bit i (bit 0 in byte 61) set when PSN ACK PSN + 1 + i
                 is completed
 62       1      record count, 0 to 64
-63       1      NAK record index, 0
+63       1      NAK record index: in a NAK frame the first refused record, else 0
 =======  =====  ======================================================================
 
 Records follow from offset 64, each a 16-byte header and its data padded
@@ -607,6 +675,22 @@ keeps room for one frame of the largest size for retransmission, which new
 REQ frames never use, so frames held behind a fence can never block a
 retransmission. RESP frames are built in a buffer of their own.
 
+Refused requests
+~~~~~~~~~~~~~~~~
+
+A NAK from a destination that is UP, whose PSN is an unretired sent frame,
+ends the session with that destination. Its ACK PSN and SACK bitmap act
+first, as in any ACK. Then the record at the NAK record index of the refused
+frame completes with REMOTE_ACCESS (the frame's first record when the index
+is beyond its records), and the destination goes DOWN as if software had
+written DOWN: every other WQE of the refused frame and of its other open
+frames completes with PEER_DOWN, its queued WQEs complete with PEER_DOWN, and
+its answered frames finish normally. These CQEs are written in ring order
+among the completions of every other destination, as always. A NAK whose PSN
+is not an unretired sent frame is counted in RX_NAK and has no other effect
+beyond its ACK PSN and SACK bitmap. Software reopens the destination as for
+any DOWN, with a new session epoch at both ends.
+
 Credit window
 ~~~~~~~~~~~~~
 
@@ -712,10 +796,39 @@ unretired at a peer than that credit, so an original frame always fits. A
 duplicate whose records do not fit the duplicate pool is dropped and counted
 (RX_DUP_NO_SPACE).
 
-Key checks, when they are added, apply only to a frame that the window
-accepts as new. A completed duplicate is answered again without a key check,
-and an out-of-window frame is dropped, so a late copy of a frame can never
-raise a NAK.
+Protection
+^^^^^^^^^^
+
+The remote key of every record of a REQ frame that the window accepts as new
+is checked before any record of the frame executes (see Key table): a PUT
+needs the remote write right for LENGTH bytes at RADDR, a GET the remote read
+right for LENGTH bytes, and a FADD or CAS the remote atomic right for 8 bytes
+at an 8-byte aligned RADDR. A frame with one failing record is refused whole:
+none of its records executes, no byte of it is written, and it is counted once
+in RX_KEY_FAIL. It is not marked received or completed, so the ACK PSN stops
+below it. The key checks apply only to a new frame. A completed duplicate is
+answered again without a key check, and an out-of-window frame is dropped,
+so a late copy of a frame can never raise a NAK. No write ever lands outside
+a registered window.
+
+The record key checks, the error state and NAK frames below are not built
+in this release: no REQ frame is refused, and no NAK is sent or acted on.
+
+A refused frame puts its source in the error state, which keeps the refused
+PSN and the index of its first failing record (records count from 0). While
+a source is in the error state, every REQ frame from it that passes the
+receive checks is dropped without any other effect and answered with a NAK,
+and frames accepted before the refusal complete and are answered as usual.
+The error state ends when the peer entry goes UP again (see Peer table).
+
+A NAK frame is an ACK frame (type 3, no records) with NAK code 1, the refused
+PSN in its PSN field and the record index in its NAK record index field. Its
+ACK PSN, SACK bitmap and THROTTLE flag carry the receive window's state like
+any other frame. NAK requests coalesce like ACK requests, so several refused
+or later frames from one source may be answered by one NAK, and a NAK that is
+lost is sent again when the next frame from the source arrives (for example
+the refused frame sent again at its timeout). NAK frames count in TX_ACK and
+TX_NAK, and a NAK has the priority of an ACK.
 
 Receive checks
 ~~~~~~~~~~~~~~
@@ -735,14 +848,21 @@ following holds (the first in this order is counted):
 #. the IPv4 header checksum is wrong (RX_BAD_IP_CSUM)
 #. the UDP destination port is not UDP_PORT or the UDP length is not the
    frame length − 34 (RX_BAD_UDP)
-#. the transport version is not 1, the type is not 1 to 3 or the destination
-   node is not NODE_ID (RX_BAD_TRANSPORT)
+#. the transport version is not 1, the type is not 1 to 3, the destination
+   node is not NODE_ID, or the NAK code is not 0, or 1 in an ACK frame
+   (RX_BAD_TRANSPORT)
 #. the source node is not below the number of peers (RX_BAD_SOURCE)
+#. in the large build, the frame arrived on the port that is not the
+   source's lane (RX_WRONG_LANE)
 #. the source is not UP (RX_PEER_DOWN)
 #. the session epoch differs from the source's peer entry (RX_BAD_EPOCH)
 #. the records, walked by their opcodes and lengths, do not end exactly at
-   the end of the frame, or their number differs from the record count, or a
-   record opcode is not valid for the frame type (RX_BAD_RECORDS)
+   the end of the frame (the record count claims more or fewer bytes than
+   the frame carries), or their number differs from the record count, or
+   the record count is over 64, or a record is not valid for the frame
+   type: a REQ frame carries PUT, GET, FADD and CAS records, a RESP frame
+   GET, FADD and CAS records, and an ACK frame none; a FADD or CAS record
+   has LENGTH 8 (RX_BAD_RECORDS)
 
 A frame that passes is counted in RX_FRAMES, and its ACK PSN and SACK bitmap
 are processed. A RESP frame whose PSN is not an outstanding frame with GET or

@@ -69,7 +69,8 @@
 #define MR_RING_ALIGN 4096u
 
 /* Counters */
-#define MR_NUM_COUNTERS 32u
+/* Byte counters take two indexes, low word first: read the low word, then the high word */
+#define MR_NUM_COUNTERS 64u
 enum mr_counter {
   MR_CNT_RX_BAD_FCS = 0,
   MR_CNT_RX_BAD_ETH = 1,
@@ -100,7 +101,33 @@ enum mr_counter {
   MR_CNT_RETRANSMITS = 26,
   MR_CNT_TIMEOUTS = 27,
   MR_CNT_CQ_FULL_STALLS = 28,
-  MR_CNT_MEM_ERRORS = 29
+  MR_CNT_MEM_ERRORS = 29,
+  MR_CNT_RX_ACK_UNSENT = 30,
+  MR_CNT_RX_ACK_RETIRED = 31,
+  MR_CNT_WQE_BAD_OPCODE = 32,
+  MR_CNT_WQE_BAD_FLAGS = 33,
+  MR_CNT_WQE_BAD_BLOCKS = 34,
+  MR_CNT_WQE_BAD_LENGTH = 35,
+  MR_CNT_WQE_BAD_ALIGN = 36,
+  MR_CNT_WQE_BAD_DEST = 37,
+  MR_CNT_WQE_DEST_NOT_UP = 38,
+  MR_CNT_WQE_OVER_MTU = 39,
+  MR_CNT_WQE_BAD_LKEY = 40,
+  MR_CNT_RETX_TIMEOUT = 41,
+  MR_CNT_RETX_SACK = 42,
+  MR_CNT_RETRY_LIMIT = 43,
+  MR_CNT_TX_NAK = 44,
+  MR_CNT_TX_THROTTLE = 45,
+  MR_CNT_RX_THROTTLE = 46,
+  MR_CNT_RX_REQ = 47,
+  MR_CNT_RX_RESP = 48,
+  MR_CNT_RX_ACK = 49,
+  MR_CNT_TX_REQ_BYTES = 50,
+  MR_CNT_TX_RESP_BYTES = 52,
+  MR_CNT_TX_ACK_BYTES = 54,
+  MR_CNT_RX_REQ_BYTES = 56,
+  MR_CNT_RX_RESP_BYTES = 58,
+  MR_CNT_RX_ACK_BYTES = 60
 };
 
 /* Peer table entry words */
