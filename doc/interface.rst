@@ -262,9 +262,10 @@ Index  Name                  Counts
 60–61  RX_ACK_BYTES          bytes of ACK and NAK frames accepted (64 bits)
 =====  ====================  ======================================================
 
-In this release the register file has counters 0 to 31 only, and counters
-17, 18 and 19 stay at zero, because the record key checks, NAKs and the
-second port are not built yet. Indexes 32 to 61 read as zero.
+In this release the register file has counters 0 to 31 only. Counters 17,
+18, 19, 30 and 31 stay at zero, because the record key checks, NAKs, the
+second port and the split of RX_BAD_ACK are not built yet, and indexes 32 to
+63 read as zero.
 
 Frame bytes are counted as they cross the stream port, from the destination
 MAC address to the last payload byte. A frame is counted as sent when the MAC
