@@ -728,7 +728,32 @@ come at least two cycles after the write of its word. Where the request path
 cannot spare a cycle, the user instead keeps a copy of its address register
 for each group of macros. The arrays below use these options.
 
-========================  ===========  ========  ===========================
+========================  ===========  ========  ==================================
+Array                     Shape        Macros    Inputs and reader
+========================  ===========  ========  ==================================
+RX frame buffer           256 x 512    16        both ports registered,
+                                                 ``mr_rx_deliver``, two-stage read
+                                                 pipe
+Payload banks (two)       128 x 512    8 each    none, ``mr_tx_out`` keeps a copy
+                                                 of the row register for each bank,
+                                                 one-stage read pipe
+WQE image banks (four)    256 x 256    8 each    write port registered,
+                                                 ``mr_wqe_store``, data two cycles
+                                                 after the request
+RESP buffer banks (four)  64 x 512     8 each    both ports registered,
+                                                 ``mr_resp_build``, two-stage read
+                                                 pipe
+RESP descriptor RAM       1,024 x 123  16        both ports registered,
+                                                 ``mr_resp_setup`` reads one record
+                                                 ahead
+RESP job RAM              2,048 x 40   16        both ports registered,
+                                                 ``mr_resp_setup`` reads the next
+                                                 job as a frame is queued
+Replay cache              1,024 x 80   16        both ports registered,
+                                                 ``mr_resp_setup``, data two cycles
+                                                 after the request
+========================  ===========  ========  ==================================
+
 The fetcher offers a header only after every block of its WQE was written in
 an earlier cycle, and every reader of the image takes the header at least a
 cycle later, so no image read meets a write still in the input register. The
