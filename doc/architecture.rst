@@ -51,7 +51,9 @@ scheduler, reliability engine, RX parser, receive window, responder, RESP
 builder, RESP landing, TX arbiter and memory port. The register file, the
 fetcher, the decoder, the issue window and the commit unit are shared. In
 the large build, all traffic between this node and peer p uses lane
-``(p ^ node_id) & 1``, in both directions. This release builds one lane.
+``(p ^ node_id) & 1``, in both directions, and the credit windows, the
+atomic lock table and the replay cache are shared as well (see Large
+build). This release builds one lane.
 
 Units and their contracts
 -------------------------
@@ -786,3 +788,548 @@ whenever the FIFO holds a word, as in the flop FIFO.
 The image queue of the TX build (four words of 1,083 bits) would take 17
 macros for four rows. It is split into two FIFOs that move together, each
 under the limit, so it is built from flip-flops.
+
+Large build
+-----------
+
+The large build (``mr_engine_large``) is ``mr_engine`` with two lanes, one
+for each 400GbE port, and with a front end and a commit unit that move two
+WQEs a cycle. Its RTL is not written yet, and this section is the design it
+follows. Every feature of the small build works in it, and the small build
+keeps its behaviour and timing.
+
+Parameters
+~~~~~~~~~~
+
+``mr_engine_large`` has the one parameter ``OPEN_PSN`` and sets the others.
+
+=================  =========  =========  ==========================================
+Parameter          Small      Large      Meaning
+=================  =========  =========  ==========================================
+``NUM_PORTS``      1          2          lanes, MAC stream pairs and AXI4 masters
+``DATA_W``         512        1,024      stream and memory data width
+``NUM_PEERS``      32         128        destinations and sources
+``SLOT_W``         10         12         ring slots and tracking entries
+``RD_TAGS``        64         256        payload read IDs of a lane
+``RESP_CREDIT``    32         16         GET and atomic records a peer
+``PAYLOAD_BYTES``  16,384     32,768     payload buffer of a lane
+``RX_BUF_BYTES``   16,384     16,384     RX frame buffer of a lane
+=================  =========  =========  ==========================================
+
+``mr_engine`` derives two local parameters. ``WAYS`` is the number of WQEs
+fetched, decoded, recorded and committed in a cycle, equal to ``NUM_PORTS``.
+``LANE_PEERS`` is the number of peers of one lane, equal to
+``NUM_PEERS / NUM_PORTS`` (64 in the large build). The check that stops
+elaboration with more than one port goes when the two-lane RTL lands. CAPS
+reads 0x00800C02.
+
+Peers and lanes
+~~~~~~~~~~~~~~~
+
+Peer p belongs to lane ``(p ^ NODE_ID) & 1``. Its REQ, RESP and ACK frames
+use that lane's port in both directions, and every piece of state that is
+kept per peer or per source lives in that lane. Both ends XOR the same two
+node ids, so they agree on the port. Inside a lane a peer is known by its
+lane index ``p >> 1`` (0 to 63), and each per-peer table of a lane has 64
+entries. Ports between a lane and the shared units carry the 8-bit peer id,
+and the lane converts it at its edge. Vectors with an entry per peer
+(``peer_up``, ``peer_epoch``, ``credit_window``) reach both lanes whole, and
+each lane selects its 64 entries with NODE_ID bit 0. The per-peer outputs of
+a lane (``peer_busy``) have 64 bits, and ``mr_engine`` places bit i of lane
+k at peer ``2i + (k ^ NODE_ID[0])``.
+
+Because NODE_ID decides where a peer's state is kept, software must write it
+only while every peer is DISABLED and STATUS.IDLE is 1, as doc/interface.rst
+states. ``peer_open_*`` and ``peer_down_*`` go to both lanes, and a lane
+acts only on its own peers.
+
+The RX parser already drops a frame whose source belongs to the other lane
+(``RX_WRONG_LANE``), after the source range check and before the peer state
+check. The frame has no other effect, so its ACK fields and THROTTLE flag
+are ignored.
+
+=================================  ========  ======================================
+State                              Kept      Notes
+=================================  ========  ======================================
+Configuration, peer table, keys    shared    register file, peer MAC and IP in one
+                                             RAM copy per lane
+Fetcher, decoder, issue window     shared    two WQEs a cycle
+Fence epoch counts, atomic gate    shared    issue window
+WQE image                          per lane  one copy per lane, each written by
+                                             every fetched line
+Queues, DRR, formation, payload    per lane  64 peers, 256 read tags
+PSNs, descriptors, retries,        per lane  64 peers
+timer wheel
+Credit windows                     shared    one ``mr_rel_credit`` of 128 peers
+RX parser, frame buffer            per lane  16 KB
+Receive window                     per lane  64 sources
+Responder, RESP builder, landing   per lane
+Atomic contexts                    per lane  8 each
+Atomic lock table                  shared    ``mr_atomic_lock``, 16 contexts
+Replay cache                       shared    ``mr_replay_cache``, 128 sources
+TX arbiter, ACK state registers    per lane  64 peers
+Memory port                        per lane  one AXI4 master each
+Commit, atomic results             shared    two slots a cycle
+Counters                           shared    one set for both ports
+=================================  ========  ======================================
+
+Pair interfaces
+~~~~~~~~~~~~~~~
+
+From the fetcher to commit, WQEs move as pairs. A pair interface has
+``WAYS`` entries, and entry 0 is the older in ring order. ``valid`` and
+``ready`` are thermometer codes, so entry 1 is valid only with entry 0 and
+is taken only with it. Entry i transfers in a cycle where ``valid[i]`` and
+``ready[i]`` are both high. An entry that is not taken is offered again in
+the next cycle, at position 0 if entry 0 was taken. A WQE therefore holds
+its payload until it is taken, but it can move from position 1 to position
+0. This is the only departure from the valid/ready rule above, and the
+bound checkers of these interfaces follow the WQE, not the position.
+
+Fetcher
+~~~~~~~
+
+The ring is read in lines of 128 bytes (four blocks, one beat). Master k
+reads the lines of parity k (SQ address bit 7, because SQ_BASE is 4 KB
+aligned), each with a single-beat read on ID 0, so each master returns its
+lines in order. Bursts are not used, because consecutive lines alternate
+between the masters. A returned line is written at once into both image
+copies. The image has eight banks by slot modulo 8, and a line of parity k
+covers banks 4k to 4k + 3, so the two lines that land in one cycle never
+share a bank. The write port of the image is widened to one port per
+master.
+
+Each returned line is also pushed into a line queue of its master, with the
+range of blocks it carries. A line cut at SQ_TAIL carries fewer blocks.
+Its other blocks are read again after the next doorbell, as in the small
+build, and the walk keeps the cut line in its window and fills in the
+missing blocks from the next entry of the same queue. Each line queue is a
+RAM-backed ``mr_fifo`` of 128 lines. A read is issued only when its queue
+has room for it and for every line in flight on that master, so a queue is
+never full when a line returns. The limits of the small build still hold.
+Nothing is fetched beyond SQ_HEAD + size, and ``sq_ring_reset`` restarts
+from SQ_HEAD.
+
+The header walk takes lines from the two queues alternately, which is ring
+order. A ring has an even number of lines (at least four), so the
+alternation holds across the end of the ring. The walk sees a window of the
+next four lines (16 blocks). It keeps a position p below 8. In each cycle:
+
+#. h0 is p, and b0 is the BLOCKS field of block h0 (0 or above 4 counts
+   as 1).
+#. h1 is p + b0, and b1 is the BLOCKS field of block h1.
+#. The header at h0 is offered when every block of its WQE is present, and
+   the header at h1 when h0's is offered and every block of h1's WQE is
+   present.
+#. p moves past the WQEs taken. When p reaches 8, the first two lines leave
+   the window and p drops by 8.
+
+Since h0 is below 8 and a WQE has at most four blocks, both WQEs end at
+block 14 at the latest, inside the window. The walk therefore offers two
+headers in every cycle in which the decoder takes them and the window is
+full. Its loop is two 16-to-1 multiplexers of a 3-bit field and two 4-bit
+adds. A line reaches the walk at least one cycle after its image write, so
+no reader of the image meets a write still in the input register, as in the
+small build. The walk replaces the header queues of the small fetcher.
+
+Decoder and issue window
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mr_wqe_decode`` has one copy of its checks per way. The copies move
+together, so a pair enters and leaves the decoder as a pair. ``cnt_wqe_error``
+has one bit per way, and WQE_ERRORS can rise by two in a cycle.
+
+The issue window accepts entry 0 and then entry 1 of the offered pair, each
+under the rules below, applied to entry 1 with the effect of entry 0
+included. An entry that is not accepted stops the pair there.
+
+* Epochs. Entry 0 takes epoch e + F0, where e is the epoch of the last
+  accepted WQE and F0 is its FENCE flag. Entry 1 takes the epoch of entry 0
+  plus F1. An entry whose epoch would be ``epoch_cur + 2`` waits, as the
+  second pending fence does in the small build.
+* Atomics. An atomic is dispatched only while fewer than 32 atomics are
+  dispatched and not committed, counting entry 0. Sequence numbers follow
+  ring order, entry 0 first.
+* Failed WQEs and NOPs. They are accepted without lane room, reported on
+  ``trk_*`` with ``trk_done`` and never dispatched. A FENCE flag on a failed
+  WQE still starts an epoch, and a failed atomic takes no sequence number.
+* Lane room. A dispatched WQE goes to lane ``(DEST ^ NODE_ID) & 1``. Each
+  lane has an append FIFO in the issue window that takes two entries a
+  cycle, and its ``ready[1]`` means room for two. Two WQEs for the same lane
+  are accepted in one cycle when that lane has room for both.
+
+Each lane's packer takes up to two appends a cycle on ``s_app_*`` into its
+own append FIFO, which writes the two copies of the next-slot RAM one slot a
+cycle. A lane needs 0.86 appends a cycle at the rate target (see Rate
+budget), so one write a cycle is enough, and the two-entry input only
+absorbs pairs.
+
+The dispatch bound (``QUEUE_LIMIT``, 128) holds per lane. A lane's
+``s_app_ready[0]`` is low while 128 of its slots wait unformed for open
+destinations, and ``s_app_ready[1]`` while 127 do, counting its append FIFO.
+The open-count scan of a lane visits one of its 64 peers a cycle, so a
+change of state is counted within 65 cycles. A WQE whose lane is at the
+bound stops the pair, even when the other lane has room, because dispatch
+keeps ring order.
+
+The per-epoch counts take the dispatch of up to two WQEs and the
+``formed_*`` and ``retired_*`` reports of both lanes. The two lanes can
+report different epochs in one cycle, so the reports are summed for each
+epoch tag in a register stage and applied in the next cycle. Each count then
+sees one add and one subtract in a stage. A late subtract only delays
+``form_next_ok`` and the epoch advance, which is safe. ``epoch_cur``,
+``form_next_ok`` and ``fence_waiting`` go to both lanes. A lane forms
+records of the next epoch only while ``form_next_ok`` is high and neither
+lane has ``resp_held``, because a GET of the current epoch in one lane can
+land in the buffer that a PUT of the next epoch in the other lane reads.
+
+Commit
+~~~~~~
+
+``trk_*`` carries a pair. Commit writes it into the order RAM, which has
+two banks by order position, and reads the two oldest entries a cycle into
+a head queue that presents two heads. Each entry also records its lane.
+
+Each lane reports its done slots on its own ``s_done_*`` port, one a cycle.
+A slot is marked done only by its own lane, so the two marks of a cycle
+never name the same slot. The done flags stay in 4,096 flip-flops with two
+set ports and two clear ports. The status goes into one RAM per lane,
+written by that lane's marks, with a copy for each head (four RAMs of 4,096
+by 8 bits). A head reads the status from the RAM of its lane. The bypass
+that retires a head in the cycle its mark arrives compares each head with
+both lanes' marks.
+
+Head 0 retires as in the small build. Head 1 retires in the same cycle when
+head 0 retires, head 1 is done and the completion ring has room for two
+CQEs. A register ``cq_room_reg`` holds 0, 1 or 2 (two or more). It is
+computed from ``used = cq_alloc - CQ_HEAD``, where n CQEs retire in the
+cycle. It is 0 when ``used`` equals ``size - n``, 1 when ``used`` equals
+``size - n - 1``, and 2 otherwise. The values ``size`` to ``size - 3`` are
+registered, so each compare is a 16-bit equality.
+
+For example, with a ring of 16 CQEs, 15 in use and both heads done, head 0
+takes the last entry and head 1 waits. It retires once a write of CQ_HEAD
+has been seen by ``cq_room_reg``, a cycle after the write at the earliest.
+CQ_FULL_STALLS counts the cycles in which the oldest WQE not yet retired is
+done and waits for room. The cycle in which head 0 takes the last entry is
+not counted, and every cycle that head 1 then waits is.
+
+A beat holds eight CQEs. The CQEs of one cycle take consecutive positions.
+When head 0 takes the last position of a beat (position modulo 8 is 7), its
+CQE closes the beat and head 1 starts the next. The end of the ring is
+always the end of a beat (at least 16 CQEs from a 4 KB aligned base), so the
+wrap needs nothing more. A beat leaves when it is full or nothing retires
+behind it, as in the small build, and after its B response SQ_HEAD moves by
+the blocks of its CQEs and CQ_TAIL by their number (up to 8).
+
+The atomic result buffer (32 results of 64 bits in flip-flops) has a write
+port per lane for the landing units and two read ports for the heads.
+Results are indexed by sequence number modulo 32 and at most 32 atomics are
+outstanding, so the two writes of a cycle never meet. ``atomic_commit``
+becomes a count of 0 to 2 each cycle, and the issue window adds the
+dispatched atomics and subtracts this count in one 6-bit stage.
+
+Atomic lock table
+~~~~~~~~~~~~~~~~~
+
+The lock masks of the small atomic unit move into ``mr_atomic_lock`` in
+``mr_engine`` and cover the contexts of both lanes, where context c of lane
+k is entry 8k + c. Each entry holds a valid bit, its 6-bit hash and a 16-bit
+mask of the older contexts of the same hash.
+
+* When a lane's queue head takes a free context, its hash is compared with
+  the hash of every valid entry. A lane 1 head taken in the same cycle as a
+  lane 0 head is also compared with lane 0's arriving hash, and a match
+  counts as older. Lane 1's arrival path therefore has 17 compares of 6
+  bits. A context that finishes in the cycle of an arrival is left out of
+  the new mask, because its bit would never be cleared.
+* A finishing context clears its bit in every mask, at most one context of
+  each lane a cycle.
+* An entry is granted in the cycle after its mask becomes empty, or at once
+  when the mask is empty on arrival, as in the small build. Grants go back
+  to the owning lane on ``lock_grant``.
+
+Atomics of one lock are therefore granted one at a time, in the order in
+which they took contexts, and in lane order within a cycle. A context
+releases its lock after its write has its B response, or after its read for
+a CAS that writes nothing. The next atomic of the lock reads on its own
+lane's master after that, which needs the memory to show a write to reads of
+both masters once its B response has returned. doc/interface.rst states
+this requirement.
+
+The DR23 case runs as follows. At node 0, sources 2 and 3 belong to lanes 0
+and 1. Both send a FADD of 1 to word W, and both heads take contexts in cycle
+t. Lane 1's mask holds lane 0's context. Lane 0 reads V, writes V + 1 and
+releases after the B response, and lane 1 is granted in the next cycle,
+reads V + 1 and writes V + 2. The results are V and V + 1.
+
+A mask names only older contexts, so the oldest waiting context always has
+an empty mask and the table cannot deadlock. A context finishes with its
+own lane's memory port and the replay cache alone, so RX still never waits
+on TX, and never on the other lane's TX.
+
+===================  ===  =====================================================
+Port                 Dir  Meaning
+===================  ===  =====================================================
+``take_valid``       in   [NUM_PORTS-1:0] a lane's queue head takes a context
+``take_ctx``         in   [NUM_PORTS*3-1:0] the context taken
+``take_hash``        in   [NUM_PORTS*6-1:0] its lock hash
+``finish_valid``     in   [NUM_PORTS-1:0] a context finishes and releases
+``finish_ctx``       in   [NUM_PORTS*3-1:0] the context finishing
+``lock_grant``       out  [NUM_PORTS*8-1:0] the context holds its lock
+===================  ===  =====================================================
+
+Replay cache
+~~~~~~~~~~~~
+
+``mr_replay_cache`` moves the replay cache out of the atomic unit into
+``mr_engine``. It holds 32 entries for each of the 128 sources, indexed by
+source and sequence number modulo 32, with 80 bits an entry (sequence and
+original value), in two banks by source bit 0. The sources of lane k all
+have bit 0 equal to ``k ^ NODE_ID[0]``, so each bank is used by one lane
+only, and a two-by-two switch set by NODE_ID bit 0 connects each lane's
+write port and read port to its bank. No access waits for another.
+
+Each lane writes the results of its finishing contexts (one a cycle) and
+reads for its RESP builder, with data two cycles after the read, as in the
+small build. The entry is written before the context releases its lock and
+before its frame can complete, so the RESP of the original frame always
+reads it. A duplicate reads the entry of its source, which the cache keeps
+across a reopen. A source whose lane changes with NODE_ID (only while every
+peer is DISABLED) still finds its entries, because they are kept by source
+and not by lane.
+
+Key table
+~~~~~~~~~
+
+The 16 windows stay in flip-flops in the register file, broadcast on
+``key_*``. Both decoder ways and the key checks of both lanes read the
+broadcast vectors through multiplexers of their own, so there is no port to
+share. A register write changes a window for every reader in the same
+cycle.
+
+Credit windows
+~~~~~~~~~~~~~~
+
+One ``mr_rel_credit`` of 128 peers sits in ``mr_engine``, with one tick and
+one CREDIT_MAX for all peers and a throttle port per lane. Each lane's
+reliability takes ``credit_window`` from it and computes ``rel_window_open``
+for its 64 peers as before. A peer's queue, PSNs and descriptors belong to
+its lane alone, so only that lane ever forms a frame for the peer, and a
+window cannot close while the other lane forms a frame for that peer's
+queue. In the owning lane, a halving that comes while a frame for the peer
+is in formation lets that frame finish and be sent (a frame formed before a
+halving is still sent), and the registered ``rel_window_open`` holds the
+next pick. A THROTTLE bit from a peer arrives only on its own lane, because
+a frame on the other port is dropped before its fields act. The THROTTLE
+flag that a lane sends reports that lane's RX buffer, which is the buffer
+the peer's frames arrive in.
+
+Memory masters
+~~~~~~~~~~~~~~
+
+Each lane's ``mr_axi_port`` keeps its four read and four write clients.
+
+===================  ============  ==========================================
+Traffic              Master        Reason
+===================  ============  ==========================================
+SQ fetch             k for lines   1.28 beats a cycle at the rate target, more
+                     of parity k   than one R channel, and disjoint image banks
+                                   for the two lines of a cycle
+CQE writes           0             one write ID and in-order B responses move
+                                   CQ_TAIL in ring order, at 0.21 beats a
+                                   cycle
+PUT payload reads    own lane      data goes to the lane's payload buffer
+Responder PUT        own lane      the frame arrived on the lane
+writes
+GET data reads       own lane      data goes to the lane's RESP buffer
+RESP landing writes  own lane      the RESP arrived on the lane
+Atomics              own lane      serialized by the shared lock table
+===================  ============  ==========================================
+
+A CQE is written only after every write of its WQE has its B response, so
+it can leave on master 0 after a GET landed through master 1. On lane 1,
+write client 2 has no user and its valid is held low.
+
+Registers and counters
+~~~~~~~~~~~~~~~~~~~~~~
+
+The register map is the same. The peer table has 128 entries (0x1000 to
+0x17FF) and the counters are one set, each counting the events of both
+ports. ``cnt_inc`` becomes ``cnt_add`` with two bits a counter (0 to 2 a
+cycle), the sum of both lanes' bits and the shared units' bits. WQE_ERRORS
+takes both decoder ways. A counter adds ``cnt_add`` in one 32-bit add and
+saturates at all ones. STATUS.IDLE needs both lanes idle.
+
+Each lane pulses ``hw_down_*`` on its own port. Both set a pending bit per
+peer in the register file, and one pending bit a cycle is served, found by
+a two-stage priority pick, ahead of register writes. A lane may pulse
+again in the next cycle, and no request is lost. ``peer_open_*`` and
+``peer_down_*`` still never pulse together. The peer MAC and IP RAM has one
+copy per lane, both written by the register port, so each TX arbiter has
+its own ``peer_addr_*`` read.
+
+Wide datapaths
+~~~~~~~~~~~~~~
+
+At 1,024 bits the 64-byte header fills half of the first beat. The TX
+arbiter's output stage shifts the body by half a beat, so each TX beat after
+the first holds the second half of one body beat and the first half of the
+next, and the RX parser shifts the body back before ``m_req_*`` and
+``m_resp_*``. An ACK frame is half a beat. A frame has at most 41 beats, so
+the ACK bound of doc/interface.rst is R + 4 with R at most 41. The payload
+buffer has rows of 128 bytes, and the spare region for frames sent again is
+40 rows. The ACK fields are still written into the first beat as it loads.
+
+Receive window in RAM
+~~~~~~~~~~~~~~~~~~~~~
+
+In the small build the receive window holds 22.2% of the cells with 32
+sources, and the worst path of synthesis runs inside it. A lane of the large
+build has 64 sources, which doubles its bitmaps to 32,768 flip-flops and its
+read multiplexers with them. If synthesis of the large build puts the
+window of a lane above a quarter of the cells, which no unit may exceed, the
+bitmaps move into RAM as follows.
+
+* Each map (received and completed) keeps one bit per PSN slot in rows of
+  64 slots, addressed by ``{source, PSN[7:6]}`` (256 rows of 64 bits), in
+  two banks by PSN bit 6. Each bank is one ``fakeregfile_128x64``.
+* A slot is set when its bit equals bit 8 of the PSN it is asked about. An
+  accept writes PSN bit 8 into the received slot, and a completion writes it
+  into the completed slot. The ACK PSN only passes completed PSNs, so every
+  slot is written once in each pass of 256 PSNs before it is asked about
+  again, and an advance clears nothing. Because 2\ :sup:`24` is a multiple
+  of 512, the rule holds across the PSN wrap.
+* An open clears the source's row-valid flags (two maps, four rows, in
+  flip-flops). A row whose flag is clear reads as the open pattern, in which
+  every slot is unset for the window that starts at ``OPEN_PSN``, and the
+  first write to such a row writes the whole row and sets its flag.
+* Classification is a read-modify-write pipeline on the received map:
+  request, read (two cycles through the input registers), decide, write.
+  A request to a row that an earlier request still holds in the pipeline
+  takes the newest in-flight row instead of the RAM data. This is the
+  bypass that ``model/mr_rx_pipeline.m`` requires, so the same PSN in two
+  consecutive cycles is accepted once.
+* Completions are a second read-modify-write pipeline with the same bypass
+  on the completed map. Its writes also go to two read copies of that map,
+  one for the advance, which reads the rows of ``ACK PSN`` to ``ACK PSN + 3``,
+  and one for the TX arbiter's ACK read, which reads the two rows that hold
+  ``ACK PSN + 1`` to ``ACK PSN + 64`` and takes the 64 bits with a funnel
+  shift.
+* An open cancels the writes of its source still in the two pipelines, as
+  it cancels the classification stage of the small build.
+* A source counts as unsettled for ACK requests while a completion of it is
+  in the pipeline, so no ACK is built before its completed bit is written.
+  An advance or an ACK read that misses a write still in flight sees less,
+  never more, and the source stays dirty until the advance sees the bit.
+
+The two maps then take eight macros a lane (received, completed and its two
+read copies), and the flip-flops left are the ACK PSNs, the counts and the
+flags.
+
+Rate budget
+~~~~~~~~~~~
+
+The target is 80% of the wire byte rate of both ports, 64-byte PUTs to 16
+peers (eight a lane), 512-request episodes, MTU 4,096 and a memory latency
+of 115 cycles. A 400GbE port carries 86.96 bytes a cycle at 575 MHz, so the
+target is 69.57 bytes a cycle a port and 139.1 for both. The rate bench
+counts a frame as its length plus 20 bytes, so a frame of n 64-byte PUT
+records costs 80n + 84 wire bytes. The small build forms 16.2 records a
+frame on average in ``top_rate_steady_s1`` (``make test``), under a
+dispatch bound of 128 over 16 peers. A lane of the large build has the same
+bound over eight peers, so its frames should be longer, and a frame holds at
+most 64 records. The table gives both ends.
+
+==========================================  ============  ============  ========
+Budget                                      16 a frame    64 a frame    Capacity
+==========================================  ============  ============  ========
+PUT records a cycle, both ports             1.632         1.711
+Frames a cycle in a lane                    0.051         0.0134
+Cycles a lane may spend forming a frame,    19.6          74.8          n + c
+and walking it when it retires
+Ring read beats a cycle, inline PUTs        1.224         1.283         2
+(three blocks each)
+Ring and payload read beats a cycle,        2.040         2.139         2
+non-inline PUTs (1.25 beats each)
+Image writes, blocks a cycle per copy       4.90          5.13          8
+Headers walked and decoded a cycle          1.632         1.711         2
+Appends a cycle in a lane                   0.816         0.856         1
+Slots committed a cycle                     1.632         1.711         2
+CQE write beats a cycle on master 0         0.204         0.214         1
+Payload read tags in use, non-inline        102           107           256
+==========================================  ============  ============  ========
+
+Formation and the retire walk each move one slot a cycle, so a frame of n
+records takes them n + c cycles, where c is the number of cycles a lane
+spends between two frames or two walks. They keep up when c is at most 3.6
+at 16 records a frame and 10.8 at 64. The packer and the retire walk of a
+lane must therefore start the next frame or walk within one cycle of the
+last, which meets the budget down to one record a frame. This is the
+tightest figure of the build, and the lane's unit rate test must measure it.
+
+The payload tags come from 0.82 to 0.86 reads a cycle over a round trip of
+about 125 cycles. Requests in flight follow from Little's law. A PUT lives
+about 640 cycles from the doorbell to its CQE's B response (two memory
+latencies before its first beat, the HOLD time, the peer's write and the
+CQE write), so 1.711 a cycle need about 1,095 slots' worth of requests,
+which the 1,365 inline PUTs a 4,096-block ring holds.
+
+The rate test uses inline PUTs. A non-inline 64-byte PUT takes a whole
+1,024-bit beat of its lane's R channel for 64 bytes of payload, so PUTs need
+2.04 to 2.14 beats a cycle against the two R channels' 2. Even with both
+R channels always busy, they would carry at most 1.6 PUTs a cycle, which is
+78.4% of the wire rate at 16 records a frame and 74.8% at 64. An inline PUT
+brings its data with the ring read, 0.75 beats for each PUT, so the R
+channels run at 61% to 64% and the payload pipeline is not needed. The test
+also reports the non-inline figure, which has no target.
+
+Modules and ports
+~~~~~~~~~~~~~~~~~
+
+The table lists the modules that change or are added, with the parameters
+and widened ports that a designer starts from. A port widened by ``WAYS``
+or ``NUM_PORTS`` keeps its name and takes entry or lane k in field k.
+
+==========================  ==================================================
+Module                      Change
+==========================  ==================================================
+``mr_engine_large``         new build top, parameter ``OPEN_PSN``, ports of
+                            doc/interface.rst with P = 2 and D = 1,024
+``mr_engine``               derives ``WAYS`` and ``LANE_PEERS``, holds
+                            ``mr_rel_credit``, ``mr_atomic_lock`` and
+                            ``mr_replay_cache``, sums the counters
+``mr_regs``                 ``cnt_add`` [63:0], ``hw_down_*`` and
+                            ``peer_addr_*`` per lane
+``mr_sq_fetch``             ``NUM_PORTS``, ``WAYS``, read client and
+                            ``img_wr_*`` per master, line queues and pair
+                            walk, ``m_wqe_*`` pair
+``mr_wqe_store``            eight banks, ``img_wr_*`` per master
+``mr_wqe_decode``           ``WAYS``, ``s_wqe_*`` and ``m_dec_*`` pairs,
+                            ``cnt_wqe_error`` [WAYS-1:0]
+``mr_issue_window``         ``WAYS``, ``NUM_PORTS``, ``cfg_node_id``, pair
+                            inputs, ``trk_*`` pair, an ``m_app_*`` pair per
+                            lane, ``formed_*`` and ``retired_*`` per lane,
+                            ``atomic_commit`` [1:0]
+``mr_commit``               ``WAYS``, ``NUM_PORTS``, ``trk_*`` pair,
+                            ``s_done_*`` and ``result_*`` per lane,
+                            ``atomic_commit`` [1:0]
+``mr_lane``                 ``LANE_PEERS``, ``s_app_*`` pair,
+                            ``credit_window`` in, throttle out, lock and
+                            replay cache ports, fetch client on both lanes
+                            and CQE client on lane 0
+``mr_packer``, queues       ``s_app_*`` pair into the append FIFO, tables of
+                            ``LANE_PEERS``
+``mr_reliability``          ``credit_window`` in, ``throttle_*`` out,
+                            ``mr_rel_credit`` removed from it
+``mr_rel_credit``           one throttle port per lane
+``mr_atomic``               ``take_*``, ``finish_*`` and ``lock_grant`` to the
+                            lock table, ``cache_wr_*`` out, cache read port
+                            removed
+``mr_atomic_lock``          new, 8 · ``NUM_PORTS`` contexts (table above)
+``mr_replay_cache``         new, ``NUM_PEERS`` sources, write and read port
+                            per lane
+``mr_rx_window``            ``LANE_PEERS`` sources, maps in RAM
+``mr_tx_arb``, TX output    half-beat body shift at 1,024 bits
+``mr_rx_parser``            half-beat body shift at 1,024 bits
+==========================  ==================================================
