@@ -199,7 +199,7 @@ Index  Name                  Counts
 3      RX_BAD_IP_CSUM        IPv4 header checksum errors
 4      RX_BAD_UDP            wrong UDP destination port or length
 5      RX_BAD_TRANSPORT      wrong transport version, type or destination node
-6      RX_BAD_SOURCE         source node out of range or on the other port
+6      RX_BAD_SOURCE         source node out of range
 7      RX_BAD_EPOCH          session epoch differs from the peer entry's
 8      RX_BAD_RECORDS        record count does not match the bytes carried
 9      RX_BAD_LENGTH         frame shorter than 64 bytes or longer than 5,184
@@ -212,7 +212,7 @@ Index  Name                  Counts
 16     RX_DUP_NO_SPACE       duplicates not answered for lack of response descriptors
 17     RX_KEY_FAIL           records failing a key, bounds or rights check
 18     RX_NAK                NAK frames received
-19     RX_WRONG_LANE         frames arriving on the other port
+19     RX_WRONG_LANE         frames from a source of the other port (large build)
 20     RX_PEER_DOWN          frames from a source that is not UP
 21     RX_FRAMES             frames accepted
 22     TX_REQ                REQ frames sent, frames sent again included
@@ -226,7 +226,8 @@ Index  Name                  Counts
 =====  ====================  ======================================================
 
 Counters 17, 18 and 19 count events of features that are not built in
-this release and stay at zero.
+this release and stay at zero. In the large build every counter counts the
+events of both ports, so it can rise by two in a cycle.
 
 Interrupt
 ~~~~~~~~~
@@ -738,6 +739,8 @@ following holds (the first in this order is counted):
 #. the transport version is not 1, the type is not 1 to 3 or the destination
    node is not NODE_ID (RX_BAD_TRANSPORT)
 #. the source node is not below the number of peers (RX_BAD_SOURCE)
+#. in the large build, the frame arrived on a port other than
+   (source ^ NODE_ID) & 1 (RX_WRONG_LANE)
 #. the source is not UP (RX_PEER_DOWN)
 #. the session epoch differs from the source's peer entry (RX_BAD_EPOCH)
 #. the records, walked by their opcodes and lengths, do not end exactly at
@@ -750,6 +753,54 @@ atomic records is dropped (RX_STRAY_RESP, or RX_DUP_RESP when it was already
 answered). The frame buffer holds at least two frames of the largest size.
 When it is full, ``s_axis_rx_tready`` is held low. It drains into memory
 writes alone and never waits on TX.
+
+Two ports
+~~~~~~~~~
+
+The large build has two MAC ports and two AXI4 masters. Every frame between
+this engine and peer p, in both directions, uses port (p ^ NODE_ID) & 1, and
+both ends compute the same port. NODE_ID must only be written while every
+peer is DISABLED and STATUS.IDLE is 1, because it moves peers between the
+ports.
+
+Each port has its own RX buffer, and a frame's THROTTLE flag reports the
+buffer of the port it leaves on, which is the port its destination sends
+on. A destination has one credit window, one PSN space and one queue, all
+served through its port. Each port chooses ACK, RESP and REQ frames at its
+own frame boundaries under the rules of Dispatch and packing. A frame is at
+most 41 beats of 128 bytes, so the ACK wait count of a port never exceeds
+45. The dispatch bound holds per port: a WQE is dispatched while fewer than
+128 requests wait unformed for the open destinations of its port, and a
+change of a destination's open state is counted within 64 cycles. A WQE
+whose port is at the bound waits, and so does every later WQE.
+
+The masters carry this traffic:
+
+================================================  =========================
+Traffic                                           Master
+================================================  =========================
+submission ring reads, one beat (128 bytes) a     k for the lines whose
+read, ID 0                                        address bit 7 is k
+CQE writes                                        0
+PUT payload reads, PUT writes and GET reads of    the port of the peer
+the responder, RESP data writes, atomics
+================================================  =========================
+
+Both masters address one memory. A write must be visible to reads on both
+masters once its B response has returned. Atomics on one word from peers of
+both ports are serialized in that order, and a CQE on master 0 can follow
+GET data written through master 1.
+
+Up to two WQEs complete in one cycle. Their CQEs still take consecutive CQ
+positions in ring order and may share a beat. When the ring has room for one
+CQE only, the second waits, and CQ_FULL_STALLS counts the cycles in which
+the oldest WQE not yet completed is done and waits for room.
+
+The responder holds up to 8 atomics for each port. Atomics that map to one
+lock execute one at a time in the order in which they reach the responder,
+whichever port they come from, and two that reach it in the same cycle go
+in port order, port 0 first. There is one replay cache for both ports, with
+32 entries for each of the 128 sources.
 
 Ordering
 --------
