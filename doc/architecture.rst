@@ -1175,8 +1175,8 @@ Wide datapaths
 At 1,024 bits the 64-byte header fills half of the first beat. The TX
 arbiter's output stage shifts the body by half a beat, so each TX beat after
 the first holds the second half of one body beat and the first half of the
-next, and the RX parser shifts the body back before ``m_req_*`` and
-``m_resp_*``. An ACK frame is half a beat. A frame has at most 41 beats, so
+next. The RX parser's delivery stage (``mr_rx_deliver``) shifts the body
+back before ``m_req_*`` and ``m_resp_*``. An ACK frame is half a beat. A frame has at most 41 beats, so
 the ACK bound of doc/interface.rst is R + 4 with R at most 41. The payload
 buffer has rows of 128 bytes, and the spare region for frames sent again is
 40 rows. The ACK fields are still written into the first beat as it loads.
@@ -1225,7 +1225,11 @@ bitmaps move into RAM as follows.
 
 The two maps then take eight macros a lane (received, completed and its two
 read copies), and the flip-flops left are the ACK PSNs, the counts and the
-flags.
+flags. The ACK read returns its value three cycles after the request instead
+of one (two through the input registers and one for the funnel shift), so
+the TX arbiter must issue its window reads two cycles earlier in the build
+stages to keep a lone frame's first beat three cycles after its descriptor
+and the ACK bound of R + 4.
 
 Rate budget
 ~~~~~~~~~~~
@@ -1329,7 +1333,8 @@ Module                      Change
 ``mr_atomic_lock``          new, 8 · ``NUM_PORTS`` contexts (table above)
 ``mr_replay_cache``         new, ``NUM_PEERS`` sources, write and read port
                             per lane
-``mr_rx_window``            ``LANE_PEERS`` sources, maps in RAM
-``mr_tx_arb``, TX output    half-beat body shift at 1,024 bits
-``mr_rx_parser``            half-beat body shift at 1,024 bits
+``mr_rx_window``            ``LANE_PEERS`` sources, maps in RAM when
+                            synthesis needs it (see above)
+``mr_tx_arb``               half-beat body shift at 1,024 bits
+``mr_rx_deliver``           half-beat body shift at 1,024 bits
 ==========================  ==================================================
