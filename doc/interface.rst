@@ -272,7 +272,8 @@ MAC address to the last payload byte. A frame is counted as sent when the MAC
 takes its last beat, and as accepted when it passes the receive checks
 (RX_FRAMES), before the PSN window or any later step decides what to do with
 it. RX_FRAMES equals RX_REQ + RX_RESP + RX_ACK, and RETRANSMITS equals
-RETX_TIMEOUT + RETX_SACK. WQE_ERRORS equals the sum of counters 32 to 40.
+RETX_TIMEOUT + RETX_SACK. WQE_ERRORS equals the sum of counters 32 to 40. In the large build every
+counter counts the events of both ports, so it can rise by two in a cycle.
 
 Interrupt
 ~~~~~~~~~
@@ -853,8 +854,8 @@ following holds (the first in this order is counted):
    node is not NODE_ID, or the NAK code is not 0, or 1 in an ACK frame
    (RX_BAD_TRANSPORT)
 #. the source node is not below the number of peers (RX_BAD_SOURCE)
-#. in the large build, the frame arrived on the port that is not the
-   source's lane (RX_WRONG_LANE)
+#. in the large build, the frame arrived on a port other than
+   (source ^ NODE_ID) & 1 (RX_WRONG_LANE)
 #. the source is not UP (RX_PEER_DOWN)
 #. the session epoch differs from the source's peer entry (RX_BAD_EPOCH)
 #. the records, walked by their opcodes and lengths, do not end exactly at
@@ -871,6 +872,54 @@ atomic records is dropped (RX_STRAY_RESP, or RX_DUP_RESP when it was already
 answered). The frame buffer holds at least two frames of the largest size.
 When it is full, ``s_axis_rx_tready`` is held low. It drains into memory
 writes alone and never waits on TX.
+
+Two ports
+~~~~~~~~~
+
+The large build has two MAC ports and two AXI4 masters. Every frame between
+this engine and peer p, in both directions, uses port (p ^ NODE_ID) & 1, and
+both ends compute the same port. NODE_ID must only be written while every
+peer is DISABLED and STATUS.IDLE is 1, because it moves peers between the
+ports.
+
+Each port has its own RX buffer, and a frame's THROTTLE flag reports the
+buffer of the port it leaves on, which is the port its destination sends
+on. A destination has one credit window, one PSN space and one queue, all
+served through its port. Each port chooses ACK, RESP and REQ frames at its
+own frame boundaries under the rules of Dispatch and packing. A frame is at
+most 41 beats of 128 bytes, so the ACK wait count of a port never exceeds
+45. The dispatch bound holds per port: a WQE is dispatched while fewer than
+128 requests wait unformed for the open destinations of its port, and a
+change of a destination's open state is counted within 64 cycles. A WQE
+whose port is at the bound waits, and so does every later WQE.
+
+The masters carry this traffic:
+
+================================================  =========================
+Traffic                                           Master
+================================================  =========================
+submission ring reads, one beat (128 bytes) a     k for the lines whose
+read, ID 0                                        address bit 7 is k
+CQE writes                                        0
+PUT payload reads, PUT writes and GET reads of    the port of the peer
+the responder, RESP data writes, atomics
+================================================  =========================
+
+Both masters address one memory. A write must be visible to reads on both
+masters once its B response has returned. Atomics on one word from peers of
+both ports are serialized in that order, and a CQE on master 0 can follow
+GET data written through master 1.
+
+Up to two WQEs complete in one cycle. Their CQEs still take consecutive CQ
+positions in ring order and may share a beat. When the ring has room for one
+CQE only, the second waits, and CQ_FULL_STALLS counts the cycles in which
+the oldest WQE not yet completed is done and waits for room.
+
+The responder holds up to 8 atomics for each port. Atomics that map to one
+lock execute one at a time in the order in which they reach the responder,
+whichever port they come from, and two that reach it in the same cycle go
+in port order, port 0 first. There is one replay cache for both ports, with
+32 entries for each of the 128 sources.
 
 Ordering
 --------
