@@ -40,8 +40,8 @@ module mr_rx_parser_chk #(
     input logic [PTR_W-1:0] commit_ptr_reg,
     input logic [PTR_W-1:0] rd_ptr_reg,
     input logic d4_valid_reg,
-    input logic e5_valid_reg,
-    input logic e5_commit,
+    input logic verdict_valid,
+    input logic frame_commit,
     input logic cf_ready,
     input logic cls_rvalid,
     input logic cls_res_ready,
@@ -97,11 +97,11 @@ module mr_rx_parser_chk #(
 
   // A drop decision never meets a body write
   a_decision_apart :
-  assert property (e5_valid_reg |-> !d4_valid_reg);
+  assert property (verdict_valid |-> !d4_valid_reg);
 
   // Internal queues never overflow
   a_commit_fifo :
-  assert property (e5_commit |-> cf_ready);
+  assert property (frame_commit |-> cf_ready);
   a_cls_fifo :
   assert property (cls_rvalid |-> cls_res_ready);
   a_rchk_fifo :
@@ -155,8 +155,8 @@ bind mr_rx_parser mr_rx_parser_chk #(
     .commit_ptr_reg(commit_ptr_reg),
     .rd_ptr_reg(rd_ptr),
     .d4_valid_reg(d4_valid_reg),
-    .e5_valid_reg(e5_valid_reg),
-    .e5_commit(e5_commit),
+    .verdict_valid(verdict_valid),
+    .frame_commit(frame_commit),
     .cf_ready(u_deliver.cf_ready),
     .cls_rvalid(cls_rvalid),
     .cls_res_ready(u_deliver.cls_res_ready),
