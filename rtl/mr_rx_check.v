@@ -142,6 +142,7 @@ module mr_rx_check #(
   wire [7:0] h_src = hbyte(hdr_reg, MR_FH_SRC_NODE);
   wire [7:0] h_dst = hbyte(hdr_reg, MR_FH_DST_NODE);
   wire [7:0] h_epoch = hbyte(hdr_reg, MR_FH_EPOCH);
+  wire [7:0] h_nak = hbyte(hdr_reg, MR_FH_NAK);
   wire [23:0] h_psn = {
     hbyte(hdr_reg, MR_FH_PSN), hbyte(hdr_reg, MR_FH_PSN + 1), hbyte(hdr_reg, MR_FH_PSN + 2)
   };
@@ -178,13 +179,15 @@ module mr_rx_check #(
   reg [19:0] h2_csum_sum;
 
   wire lane_match = ((h_src[0] ^ cfg_node_id[0]) == LANE[0]);
+  wire nak_frame = (h_nak == MR_NAK_REMOTE_ACCESS) && (h_type == MR_FT_ACK);
+  wire nak_ok = (h_nak == MR_NAK_NONE) || nak_frame;
 
   always @(posedge clk) begin
     h2_eth_ok <= (h_eth_dst == cfg_mac) && (h_eth_type == MR_ETHERTYPE_IPV4);
     h2_ip_ok <= (h_ip_vhl == 8'h45) && (h_ip_proto == MR_IP_PROTO_UDP) && (h_ip_dst == cfg_ip);
     h2_udp_port_ok <= (h_udp_dport == cfg_udp_port);
     h2_transport_ok <= (h_ver_type[7:4] == MR_TRANSPORT_VERSION) && (h_type >= MR_FT_REQ) &&
-        (h_type <= MR_FT_ACK) && (h_dst == cfg_node_id);
+        (h_type <= MR_FT_ACK) && (h_dst == cfg_node_id) && nak_ok;
     h2_src_bad <= ({24'd0, h_src} >= NUM_PEERS);
     h2_wrong_lane <= (NUM_PORTS == 2) && !lane_match;
     h2_peer_up <= peer_up[h_src_idx];
