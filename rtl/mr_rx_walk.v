@@ -24,6 +24,7 @@ module mr_rx_walk #(
   localparam integer CNT_W = 9;
   localparam [POS_W-1:0] TWO = 2;
   localparam [POS_W-1:0] GRANULES_B = GRANULES[POS_W-1:0];
+  localparam [11:0] ATOMIC_LENGTH_M1 = 12'd7;
 
   // Size every granule as if it held a record header
   reg     [GRANULES*POS_W-1:0] next_pos;
@@ -32,15 +33,18 @@ module mr_rx_walk #(
   reg     [         POS_W-1:0] size;
   reg     [               3:0] opcode;
   reg     [               7:0] pad_units;
+  reg                          atomic_bad;
   integer                      g;
 
   always @* begin
     size = {POS_W{1'b0}};
     opcode = 4'd0;
     pad_units = 8'd0;
+    atomic_bad = 1'b0;
     for (g = 0; g < GRANULES; g = g + 1) begin
       opcode = s_data[128*g+4+:4];
       pad_units = {s_data[128*g+:4], s_data[128*g+12+:4]};
+      atomic_bad = ({s_data[128*g+:4], s_data[128*g+8+:8]} != ATOMIC_LENGTH_M1);
       op_bad[g] = 1'b1;
       size = {{(POS_W - 1) {1'b0}}, 1'b1};
       if (frame_type == MR_FT_REQ) begin
@@ -51,7 +55,7 @@ module mr_rx_walk #(
           end
           MR_OP_GET: op_bad[g] = 1'b0;
           MR_OP_FADD, MR_OP_CAS: begin
-            op_bad[g] = 1'b0;
+            op_bad[g] = atomic_bad;
             size = TWO;
           end
           default:   op_bad[g] = 1'b1;
@@ -63,7 +67,7 @@ module mr_rx_walk #(
             size = {1'b0, pad_units} + TWO;
           end
           MR_OP_FADD, MR_OP_CAS: begin
-            op_bad[g] = 1'b0;
+            op_bad[g] = atomic_bad;
             size = TWO;
           end
           default: op_bad[g] = 1'b1;
