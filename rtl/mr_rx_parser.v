@@ -356,14 +356,17 @@ module mr_rx_parser #(
 
   assign cnt_inc = cnt_reg;
 
-  // Compare the buffer level
+  // Compare the committed bytes alone, so that a frame still arriving or
+  // dropped never sets THROTTLE
   reg throttle_reg;
+  wire [PTR_W-1:0] committed_rows = commit_ptr_reg - rd_ptr;
+  wire [31:0] committed_bytes = {{(32 - PTR_W - 6) {1'b0}}, committed_rows, 6'd0};
 
   always @(posedge clk) begin
     if (rst) begin
       throttle_reg <= 1'b0;
     end else begin
-      throttle_reg <= ({{(32 - PTR_W - 6) {1'b0}}, used_rows, 6'd0} > {16'd0, cfg_rx_throttle});
+      throttle_reg <= (committed_bytes > {16'd0, cfg_rx_throttle});
     end
   end
 
