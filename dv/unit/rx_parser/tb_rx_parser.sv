@@ -1,5 +1,8 @@
 // RX parser unit test
-module tb_rx_parser;
+module tb_rx_parser #(
+    parameter int NUM_PORTS = 1,
+    parameter int LANE = 0
+);
 
   localparam int DATA_W = 512;
   localparam int BEAT = DATA_W / 8;
@@ -24,6 +27,8 @@ module tb_rx_parser;
   localparam int C_PEER_DOWN = 20;
   localparam int C_FRAMES = 21;
   localparam int PASS = -1;
+  localparam int NUM_CORRUPTIONS = 37;
+  localparam int LANE_CASE = 36;
 
   localparam int FT_REQ = 1;
   localparam int FT_RESP = 2;
@@ -98,8 +103,8 @@ module tb_rx_parser;
   mr_rx_parser #(
       .DATA_W(DATA_W),
       .NUM_PEERS(NUM_PEERS),
-      .NUM_PORTS(1),
-      .LANE(0),
+      .NUM_PORTS(NUM_PORTS),
+      .LANE(LANE),
       .RX_BUF_BYTES(16384)
   ) dut (
       .clk(clk),
@@ -168,6 +173,7 @@ module tb_rx_parser;
   int cycles = 0;
   int checks = 0;
   int errors = 0;
+  int throttle_high_cycles = 0;
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -217,6 +223,7 @@ module tb_rx_parser;
 
   function automatic bytes_t build(int ftype, int src, int psn, rec_t recs[$], int nrec_field = -1);
     bytes_t f;
+    src = on_lane(src);
     for (int i = 0; i < 64; i++) f.push_back(8'h00);
     put_be(f, 0, 6, MY_MAC);
     put_be(f, 6, 6, 48'h02_4D_52_00_00_00 + src);
@@ -259,6 +266,15 @@ module tb_rx_parser;
     return 8'h20 + src[7:0];
   endfunction
 
+  // Move a source to the bench's lane when the build has two ports
+  function automatic bit lane_ok(int src);
+    return NUM_PORTS == 1 || (((src ^ MY_NODE) & 1) == LANE);
+  endfunction
+
+  function automatic int on_lane(int src);
+    return lane_ok(src) ? src : src ^ 1;
+  endfunction
+
   // Apply the receive checks in order
   function automatic int spec_reason(bytes_t f, bit fcs_bad);
     int len = f.size();
@@ -282,8 +298,10 @@ module tb_rx_parser;
     if ({f[36], f[37]} != MY_PORT || {f[38], f[39]} != len - 34) return C_BAD_UDP;
     ftype = f[42] & 15;
     if ((f[42] >> 4) != 1 || ftype < 1 || ftype > 3 || f[45] != MY_NODE) return C_BAD_TRANSPORT;
+    if (f[47] != 0 && !(f[47] == 1 && ftype == FT_ACK)) return C_BAD_TRANSPORT;
     src = f[44];
     if (src >= NUM_PEERS) return C_BAD_SOURCE;
+    if (!lane_ok(src)) return C_WRONG_LANE;
     if (!peer_up[src]) return C_PEER_DOWN;
     if (f[46] != epoch_of(src)) return C_BAD_EPOCH;
     pos   = 64;
@@ -298,11 +316,12 @@ module tb_rx_parser;
       if (ftype == FT_REQ && kind == OP_PUT) pos += 16 + padded;
       else if (ftype == FT_REQ && kind == OP_GET) pos += 16;
       else if (ftype == FT_RESP && kind == OP_GET) pos += 16 + padded;
-      else if ((ftype == FT_REQ || ftype == FT_RESP) && (kind == OP_FADD || kind == OP_CAS))
+      else if ((ftype == FT_REQ || ftype == FT_RESP) && (kind == OP_FADD || kind == OP_CAS)) begin
+        if (length != 8) bad = 1'b1;
         pos += 32;
-      else bad = 1'b1;
+      end else bad = 1'b1;
     end
-    if (bad || pos != len || count != f[62]) return C_BAD_RECORDS;
+    if (bad || pos != len || count != f[62] || f[62] > 64) return C_BAD_RECORDS;
     return PASS;
   endfunction
 
@@ -515,6 +534,7 @@ module tb_rx_parser;
   int tready_low_cycles = 0;
 
   always @(posedge clk) if (!rst && !rx_tready) tready_low_cycles++;
+  always @(posedge clk) if (!rst && throttle) throttle_high_cycles++;
 
   // Drive the stream with blocking writes at the falling edge. Verilator can
   // commit two non-blocking writes of one signal in one time step out of
@@ -620,9 +640,10 @@ module tb_rx_parser;
     return fr;
   endfunction
 
-  // Corrupt one field per drop reason
-  function automatic frame_t corrupt(int which);
+  // Corrupt one field per drop reason, of a short frame or of one of 4,800 bytes
+  function automatic frame_t corrupt(int which, bit long_frame = 1'b0);
     frame_t fr = good(FT_REQ, 4, 200 + which, 2);
+    if (long_frame) fr.data = build(FT_REQ, 4, 200 + which, '{'{OP_PUT, 4096}, '{OP_PUT, 600}});
     case (which)
       0: fr.fcs_bad = 1'b1;
       1: begin
@@ -694,6 +715,33 @@ module tb_rx_parser;
         repeat (8) fr.data.push_back(8'h00);
         fix_lengths(fr.data);
       end
+      28: fr.data[47] = 8'd1;
+      29: begin
+        fr = good(FT_ACK, 4, 0, 0);
+        fr.data[47] = 8'd2;
+      end
+      30: begin
+        fr = good(FT_RESP, 4, 0, 2);
+        fr.data[47] = 8'd1;
+      end
+      31: fr = one_record(FT_REQ, OP_FADD, 16);
+      32: fr = one_record(FT_RESP, OP_CAS, 4);
+      33: begin
+        // Record count over 64, every record well formed
+        rec_t many[$];
+        for (int r = 0; r < 65; r++) many.push_back('{OP_GET, 16});
+        fr.data = build(FT_REQ, 4, 233, many);
+      end
+      34: fr.data[62] = 8'd200;
+      35: begin
+        // Record count claims a record that a 64-byte frame cannot carry
+        fr = good(FT_REQ, 4, 235, 0);
+        fr.data[62] = 1;
+      end
+      LANE_CASE: begin
+        fr.data[44] ^= 8'h01;
+        fr.data[46] = epoch_of(fr.data[44]);
+      end
       default: ;
     endcase
     return fr;
@@ -715,6 +763,11 @@ module tb_rx_parser;
     for (int i = 0; i < 12; i++) push(good(FT_REQ, i % 8, i, 1 + i % 5));
     for (int i = 0; i < 6; i++) push(good(FT_RESP, 2, 50 + i, 1 + i));
     for (int i = 0; i < 4; i++) push(good(FT_ACK, 5, 0, 0));
+    fr = good(FT_ACK, 5, 0, 0);
+    fr.data[47] = 8'd1;
+    push(fr);
+    push(one_record(FT_REQ, OP_FADD, 8));
+    push(one_record(FT_RESP, OP_CAS, 8));
     push(one_record(FT_REQ, OP_PUT, 4096));
     push(one_record(FT_RESP, OP_GET, 4096));
     begin
@@ -740,12 +793,14 @@ module tb_rx_parser;
     drain_and_check("good frames");
 
     $display("rx_parser: every drop reason alone");
-    for (int w = 0; w <= 27; w++) begin
+    for (int w = 0; w < NUM_CORRUPTIONS; w++) begin
       fr = corrupt(w);
       push(fr);
       $display("rx_parser: corruption %0d expects counter %0d", w, fr.reason);
       checks++;
-      if (fr.reason == PASS) fail($sformatf("corruption %0d passes the model", w));
+      if (w == LANE_CASE && NUM_PORTS == 1) begin
+        if (fr.reason != PASS) fail("the other lane's source is refused with one port");
+      end else if (fr.reason == PASS) fail($sformatf("corruption %0d passes the model", w));
       push(good(FT_REQ, 1, 1000 + w, 2));
     end
     send_all();
@@ -776,8 +831,45 @@ module tb_rx_parser;
     fr = corrupt(4);
     fr.data[23] = 8'd6;
     push(fr);
+    fr = corrupt(28);
+    fr.data[44] = NUM_PEERS + 3;
+    push(fr);
+    fr = corrupt(31);
+    fr.data[46] ^= 8'h01;
+    push(fr);
+    fr = corrupt(33);
+    fr.data[44] = DOWN_PEER;
+    fr.data[46] = epoch_of(DOWN_PEER);
+    push(fr);
+    fr = corrupt(LANE_CASE);
+    fr.data[46] ^= 8'h01;
+    push(fr);
     send_all();
     drain_and_check("priority");
+
+    // Keep the consumers stalled, so that a committed frame would hold its
+    // rows and lower tready within a few frames
+    $display("rx_parser: rejected frames leave no trace");
+    ready_mode = 2;
+    tready_low_cycles = 0;
+    throttle_high_cycles = 0;
+    for (int round = 0; round < 2; round++) begin
+      for (int w = 0; w < NUM_CORRUPTIONS; w++) begin
+        fr = corrupt(w, 1'b1);
+        if (spec_reason(fr.data, fr.fcs_bad) != PASS) push(fr);
+      end
+    end
+    send_all();
+    repeat (50) @(posedge clk);
+    checks++;
+    if (tready_low_cycles != 0) fail($sformatf("tready low %0d cycles", tready_low_cycles));
+    checks++;
+    if (throttle_high_cycles != 0)
+      fail($sformatf("throttle high %0d cycles", throttle_high_cycles));
+    ready_mode = 0;
+    for (int i = 0; i < 4; i++) push(one_record(FT_REQ, OP_PUT, 4000));
+    send_all();
+    drain_and_check("no trace");
 
     $display("rx_parser: bad FCS on the last beat of long frames");
     for (int i = 0; i < 4; i++) begin
@@ -858,7 +950,7 @@ module tb_rx_parser;
       else if (kind < 7)
         fr = good(FT_RESP, $urandom_range(0, NUM_PEERS - 1), i, $urandom_range(1, 6));
       else if (kind < 8) fr = good(FT_ACK, $urandom_range(0, NUM_PEERS - 1), 0, 0);
-      else fr = corrupt($urandom_range(0, 27));
+      else fr = corrupt($urandom_range(0, NUM_CORRUPTIONS - 1), $urandom_range(0, 3) == 0);
       fr.cls  = $urandom_range(0, 3);
       fr.rchk = $urandom_range(0, 1);
       push(fr);
