@@ -99,6 +99,12 @@ module mr_rx_parser_chk #(
   a_decision_apart :
   assert property (verdict_valid |-> !d4_valid_reg);
 
+  // A dropped frame rewinds the write pointer and commits no row
+  a_drop_rewinds :
+  assert property (verdict_valid && !frame_commit |=> wr_ptr_reg == commit_ptr_reg && $stable(
+      commit_ptr_reg
+  ));
+
   // Internal queues never overflow
   a_commit_fifo :
   assert property (frame_commit |-> cf_ready);
