@@ -409,7 +409,7 @@ RX parser (``mr_rx_parser``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Writes each frame into a buffer of ``RX_BUF_BYTES`` while checking it, and
-at the last beat commits or discards it as doc/interface.rst describes, with
+after the last beat commits or drops it as doc/interface.rst describes, with
 one ``cnt_inc`` bit per reason. For a committed frame it then:
 
 * sends the ACK fields to reliability on ``m_ack_*`` (every frame type),
@@ -423,7 +423,69 @@ Kept frames leave in arrival order: REQ frames on ``m_req_*`` to the
 responder, RESP frames on ``m_resp_*`` to the landing unit. The descriptor
 handshake comes first, then the body from body byte 0 (frame offset 64) in
 bits 7:0, ``*_body_last`` on the last beat. ``throttle`` is high while the
-buffer holds more than ``cfg_rx_throttle`` bytes.
+committed frames in the buffer hold more than ``cfg_rx_throttle`` bytes. A
+frame that is still arriving does not count, so a dropped frame never sets
+THROTTLE in a frame that the engine sends.
+
+The parser is made of four modules:
+
+=====================  =====================================================
+Module                 Contents
+=====================  =====================================================
+``mr_rx_parser``       beat count, body delay line, frame buffer and its
+                       pointers, ``tready``, the THROTTLE level and the
+                       counter events
+``mr_rx_check``        header beat, IPv4 checksum, field and length checks,
+                       and the verdict of each frame
+``mr_rx_walk``         record walk of the body
+``mr_rx_deliver``      committed frame queue, window and RESP checks, and
+                       the output of descriptors and bodies
+=====================  =====================================================
+
+The header beat is held in ``mr_rx_check`` as it arrives, and its ten IPv4
+header words are reduced by carry-save adders to two 20-bit words in the
+same cycle. In the next stage (h2) every field check has its flag. Each
+stage holds at most one add or compare of up to 48 bits on its path:
+
+=====  ===================================================================
+Stage  Work
+=====  ===================================================================
+h2     destination MAC and EtherType, IP version, protocol and destination,
+       UDP port, transport version, type, destination node and NAK code,
+       source range, lane, UP and epoch of the source, IP total length +
+       14, UDP length + 34, sum of the checksum words
+h3     checksum carry fold
+e1     bad-FCS flag, beat index and byte count of the last beat
+e2     frame and body length, too short or too long
+e3     header flags taken beside the lengths
+e4     IP and UDP lengths against the frame length, checksum against
+       0xFFFF, record walk against the record count, count of at most 64
+e5     first failing check in the specified order, verdict and counter bits
+=====  ===================================================================
+
+The h stages count from the header beat, the e stages from the last beat.
+For a one-beat frame, whose header beat is its last, e3 takes the h2 flags
+and e4 the h3 fold at the clock edge at which the next frame's header can
+first replace them. The walk takes the frame type from the held header with
+the same margin, so none of these stages can move by a cycle alone.
+
+Body beats pass a delay line of four cycles before their buffer write, so
+that the verdict of a frame (e5) lands before the first row of the next frame
+is written. A drop moves the write pointer back to the commit pointer, which
+frees the frame's rows, and a commit moves the commit pointer over them and
+queues the frame's descriptor for ``mr_rx_deliver``. Nothing else sees a
+frame before its commit.
+
+``mr_rx_walk`` reads the body from the first stage of the delay line. It
+sizes every 16-byte granule as if it held a record header (the header and
+the padded data), marks an opcode that the frame type does not carry and a
+FADD or CAS whose LENGTH is not 8, and then follows the chain of headers
+through the beat. At the last beat the chain must end exactly at the last
+byte, on a whole granule. The walk's record count and error flag are ready
+at e3.
+
+An ACK frame with NAK code 1 passes the checks and is processed as an ACK.
+``m_ack_nak`` stays 0, because NAKs are not acted on in this release.
 
 Receive window (``mr_rx_window``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
