@@ -125,7 +125,7 @@ module mr_engine #(
   wire [           47:0] peer_addr_mac;
   wire [           31:0] peer_addr_ip;
 
-  // Key table, read by the checks of a later release
+  // Key table
   wire [         16-1:0] key_valid;
   wire [      16*12-1:0] key_tag;
   wire [       16*5-1:0] key_rights;
@@ -273,6 +273,7 @@ module mr_engine #(
   wire [      12:0] dec_length;
   wire [       7:0] dec_status;
   wire              dec_cnt_error;
+  wire [       8:0] dec_cnt_bad;
 
   mr_wqe_decode #(
       .NUM_PEERS(NUM_PEERS),
@@ -282,6 +283,11 @@ module mr_engine #(
       .rst(rst),
       .cfg_mtu(cfg_mtu),
       .peer_up(peer_up),
+      .key_valid(key_valid),
+      .key_tag(key_tag),
+      .key_rights(key_rights),
+      .key_base(key_base),
+      .key_length(key_length),
       .s_wqe_valid(wqe_valid),
       .s_wqe_ready(wqe_ready),
       .s_wqe_slot(wqe_slot),
@@ -295,7 +301,8 @@ module mr_engine #(
       .m_dec_dest(dec_dest),
       .m_dec_length(dec_length),
       .m_dec_status(dec_status),
-      .cnt_wqe_error(dec_cnt_error)
+      .cnt_wqe_error(dec_cnt_error),
+      .cnt_wqe_bad(dec_cnt_bad)
   );
 
   // Issue window

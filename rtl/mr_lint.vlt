@@ -1,8 +1,5 @@
 `verilator_config
 
-// The key table feeds the key checks of a later release
-lint_off -rule UNUSEDSIGNAL -file "*/mr_engine.v" -match "*'key_*"
-
 // Peer states are read back through the register file only
 lint_off -rule UNUSEDSIGNAL -file "*/mr_engine.v" -match "*'peer_state'*"
 

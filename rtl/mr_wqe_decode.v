@@ -12,6 +12,13 @@ module mr_wqe_decode #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [NUM_PEERS-1:0] peer_up,
 
+    // Key table
+    input wire [   16-1:0] key_valid,
+    input wire [16*12-1:0] key_tag,
+    input wire [ 16*5-1:0] key_rights,
+    input wire [16*64-1:0] key_base,
+    input wire [16*32-1:0] key_length,
+
     input  wire              s_wqe_valid,
     output wire              s_wqe_ready,
     input  wire [SLOT_W-1:0] s_wqe_slot,
@@ -29,7 +36,8 @@ module mr_wqe_decode #(
     output wire [      12:0] m_dec_length,
     output wire [       7:0] m_dec_status,
 
-    output wire cnt_wqe_error
+    output wire       cnt_wqe_error,
+    output wire [8:0] cnt_wqe_bad
 );
   `include "mr_defs.vh"
 
@@ -47,12 +55,15 @@ module mr_wqe_decode #(
   wire [ 7:0] blocks = s_wqe_header[MR_WQE_BLOCKS_LSB+:8];
   wire [ 7:0] dest = s_wqe_header[MR_WQE_DEST_LSB+:8];
   wire [15:0] length = s_wqe_header[MR_WQE_LENGTH_LSB+:16];
-  wire [ 2:0] raddr_low = s_wqe_header[MR_WQE_RADDR_LSB+:3];
+  wire [63:0] raddr = s_wqe_header[MR_WQE_RADDR_LSB+:64];
+  wire [63:0] laddr = s_wqe_header[MR_WQE_LADDR_LSB+:64];
+  wire [15:0] lkey = s_wqe_header[MR_WQE_LKEY_LSB+:16];
   wire        inline_flag = flags[MR_FLAG_INLINE];
 
   // Opcode classes
   wire        is_nop = (opcode == MR_OP_NOP);
   wire        is_put = (opcode == MR_OP_PUT);
+  wire        is_get = (opcode == MR_OP_GET);
   wire        is_atomic = (opcode == MR_OP_FADD) || (opcode == MR_OP_CAS);
   wire        is_inline_put = is_put && inline_flag;
 
@@ -64,7 +75,7 @@ module mr_wqe_decode #(
   wire [11:0] expected_blocks = is_inline_put ? inline_data_blocks + 12'd1 : 12'd1;
   wire        bad_block_count = ({4'd0, blocks} != expected_blocks);
 
-  // Checks 5 and 6
+  // Checks 5 and 6, the wrap of RADDR + LENGTH is finished after the key check
   reg         bad_length;
 
   always @(*) begin
@@ -73,7 +84,9 @@ module mr_wqe_decode #(
     else bad_length = (length == 16'd0) || (length > MAX_LENGTH);
   end
 
-  wire bad_align = is_atomic && (raddr_low != 3'd0);
+  wire bad_align = is_atomic && (raddr[2:0] != 3'd0);
+  wire [32:0] raddr_end_low = {1'b0, raddr[31:0]} + {17'd0, length};
+  wire raddr_high_ones = &raddr[63:32];
 
   // Checks 7 and 8
   wire bad_dest = ({1'b0, dest} >= PEER_LIMIT);
@@ -83,7 +96,7 @@ module mr_wqe_decode #(
   wire [12:0] mtu_floor = {cfg_mtu[12:4], 4'd0};
   wire over_mtu = is_atomic ? (ATOMIC_PADDED > mtu_floor) : (length > {3'd0, mtu_floor});
 
-  // Pick the first failing check, NOPs stop after check 4
+  // Pick the first failing check of 1 to 9, NOPs stop after check 4
   reg [7:0] status;
 
   always @(*) begin
@@ -99,52 +112,129 @@ module mr_wqe_decode #(
     else status = MR_ST_OK;
   end
 
-  // Output stage
-  reg out_valid_reg;
-  reg [SLOT_W-1:0] out_slot_reg;
-  reg [3:0] out_opcode_reg;
-  reg out_fence_reg;
-  reg [2:0] out_blocks_reg;
-  reg [7:0] out_dest_reg;
-  reg [12:0] out_length_reg;
-  reg [7:0] out_status_reg;
-  reg error_pulse_reg;
+  // Check 10 applies to PUTs from memory and GETs that pass every other check
+  wire blocks_ok = blocks_in_range && !bad_block_count;
+  wire wrap_applies = !bad_opcode && !bad_flags && blocks_ok && !is_nop && !bad_length;
+  wire needs_key = (is_put && !inline_flag) || is_get;
+  wire [4:0] key_right = is_put ? (5'd1 << MR_ACC_LOCAL_READ) : (5'd1 << MR_ACC_LOCAL_WRITE);
 
-  wire in_ready = !out_valid_reg || m_dec_ready;
+  // Decoded fields travel beside the key check
+  localparam integer FIELDS_W = SLOT_W + 4 + 1 + 3 + 8 + 13 + 8;
+  localparam integer USER_W = FIELDS_W + 1 + 1 + 33 + 1;
+  localparam integer DEPTH = 8;
+  localparam integer DEPTH_W = 3;
+  localparam [DEPTH_W:0] CREDITS = DEPTH[DEPTH_W:0];
+
+  reg [DEPTH_W:0] in_flight_reg;
+  wire in_ready = (in_flight_reg != CREDITS);
   wire load = s_wqe_valid && in_ready;
+  wire [2:0] blocks_kept = blocks_in_range ? blocks[2:0] : 3'd1;
+
+  wire [FIELDS_W-1:0] fields = {
+    s_wqe_slot, opcode, flags[MR_FLAG_FENCE], blocks_kept, dest, length[12:0], status
+  };
+  wire [USER_W-1:0] check_user = {fields, wrap_applies, needs_key, raddr_end_low, raddr_high_ones};
 
   assign s_wqe_ready = in_ready;
 
-  always @(posedge clk) begin
-    if (load) begin
-      out_slot_reg   <= s_wqe_slot;
-      out_opcode_reg <= opcode;
-      out_fence_reg  <= flags[MR_FLAG_FENCE];
-      out_blocks_reg <= blocks_in_range ? blocks[2:0] : 3'd1;
-      out_dest_reg   <= dest;
-      out_length_reg <= length[12:0];
-      out_status_reg <= status;
-    end
+  wire              check_valid;
+  wire              check_pass;
+  wire [USER_W-1:0] check_user_out;
+
+  mr_key_check #(
+      .USER_W(USER_W)
+  ) u_key_check (
+      .clk(clk),
+      .rst(rst),
+      .key_valid(key_valid),
+      .key_tag(key_tag),
+      .key_rights(key_rights),
+      .key_base(key_base),
+      .key_length(key_length),
+      .s_valid(load),
+      .s_key(lkey),
+      .s_addr(laddr),
+      .s_length(length[12:0]),
+      .s_right(key_right),
+      .s_user(check_user),
+      .m_valid(check_valid),
+      .m_pass(check_pass),
+      .m_user(check_user_out)
+  );
+
+  // Finish check 5 and add check 10 in the specification's order
+  wire [FIELDS_W-1:0] done_fields;
+  wire done_wrap_applies;
+  wire done_needs_key;
+  wire [32:0] done_end_low;
+  wire done_high_ones;
+
+  assign {done_fields, done_wrap_applies, done_needs_key, done_end_low, done_high_ones} =
+      check_user_out;
+
+  wire [7:0] early_status = done_fields[7:0];
+  wire raddr_wraps = done_high_ones && done_end_low[32] && (done_end_low[31:0] != 32'd0);
+  reg [7:0] final_status;
+
+  always @(*) begin
+    if (done_wrap_applies && raddr_wraps) final_status = MR_ST_BAD_LENGTH;
+    else if (early_status != MR_ST_OK) final_status = early_status;
+    else if (done_needs_key && !check_pass) final_status = MR_ST_BAD_LKEY;
+    else final_status = MR_ST_OK;
   end
+
+  // Results wait in a FIFO that every accepted WQE has a place in
+  wire [FIELDS_W-1:0] result_data = {done_fields[FIELDS_W-1:8], final_status};
+  wire [FIELDS_W-1:0] out_data;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                result_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                pop = m_dec_valid && m_dec_ready;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mr_fifo #(
+      .WIDTH (FIELDS_W),
+      .DEPTH (DEPTH),
+      .ADDR_W(DEPTH_W)
+  ) u_results (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(check_valid),
+      .s_ready(result_ready),
+      .s_data(result_data),
+      .m_valid(m_dec_valid),
+      .m_ready(m_dec_ready),
+      .m_data(out_data),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always @(posedge clk) begin
+    if (rst) in_flight_reg <= {(DEPTH_W + 1) {1'b0}};
+    else if (load && !pop) in_flight_reg <= in_flight_reg + 1'b1;
+    else if (pop && !load) in_flight_reg <= in_flight_reg - 1'b1;
+  end
+
+  // Error pulses by status
+  reg       error_pulse_reg;
+  reg [8:0] bad_pulse_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      out_valid_reg   <= 1'b0;
       error_pulse_reg <= 1'b0;
+      bad_pulse_reg   <= 9'd0;
     end else begin
-      if (in_ready) out_valid_reg <= s_wqe_valid;
-      error_pulse_reg <= load && (status != MR_ST_OK);
+      error_pulse_reg <= check_valid && (final_status != MR_ST_OK);
+      bad_pulse_reg   <= 9'd0;
+      if (check_valid && (final_status >= MR_ST_BAD_OPCODE) && (final_status <= MR_ST_BAD_LKEY))
+        bad_pulse_reg[final_status[3:0]-4'd1] <= 1'b1;
     end
   end
 
-  assign m_dec_valid = out_valid_reg;
-  assign m_dec_slot = out_slot_reg;
-  assign m_dec_opcode = out_opcode_reg;
-  assign m_dec_fence = out_fence_reg;
-  assign m_dec_blocks = out_blocks_reg;
-  assign m_dec_dest = out_dest_reg;
-  assign m_dec_length = out_length_reg;
-  assign m_dec_status = out_status_reg;
+  assign {m_dec_slot, m_dec_opcode, m_dec_fence, m_dec_blocks, m_dec_dest, m_dec_length,
+          m_dec_status} = out_data;
   assign cnt_wqe_error = error_pulse_reg;
+  assign cnt_wqe_bad = bad_pulse_reg;
 
 endmodule

@@ -1,6 +1,6 @@
 // Key check checks
 module mr_key_check_chk #(
-    parameter int USER_W = 1,
+    parameter int USER_W  = 1,
     parameter int LATENCY = 4
 ) (
     input logic clk,
@@ -42,16 +42,21 @@ module mr_key_check_chk #(
 
   // Fixed latency, one result per access
   a_latency :
-  assert property (@(posedge clk) disable iff (rst || settled <= LATENCY)
-    m_valid == $past(s_valid, LATENCY));
+  assert property (@(posedge clk) disable iff (rst || settled <= LATENCY) m_valid == $past(
+      s_valid, LATENCY
+  ));
 
   // User bits and verdict travel with the access
   a_user :
   assert property (@(posedge clk) disable iff (rst || settled <= LATENCY)
-    m_valid |-> m_user == $past(s_user, LATENCY));
+    m_valid |-> m_user == $past(
+      s_user, LATENCY
+  ));
   a_pass :
   assert property (@(posedge clk) disable iff (rst || settled <= LATENCY)
-    m_valid |-> m_pass == $past(expected, LATENCY));
+    m_valid |-> m_pass == $past(
+      expected, LATENCY
+  ));
 
   // Quiet in reset and the cycle after
   a_reset :

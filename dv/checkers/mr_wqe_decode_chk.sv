@@ -15,7 +15,10 @@ module mr_wqe_decode_chk #(
     input logic [7:0] m_dec_dest,
     input logic [12:0] m_dec_length,
     input logic [7:0] m_dec_status,
-    input logic cnt_wqe_error
+    input logic cnt_wqe_error,
+    input logic [8:0] cnt_wqe_bad,
+    input logic check_valid,
+    input logic result_ready
 );
 
   // Output holds until taken
@@ -34,9 +37,21 @@ module mr_wqe_decode_chk #(
   a_dec_ready :
   assert property (@(posedge clk) disable iff (rst) !m_dec_valid |-> s_wqe_ready);
 
+  // Every WQE leaving the key check finds room in the result FIFO
+  a_dec_room :
+  assert property (@(posedge clk) disable iff (rst) check_valid |-> result_ready);
+
+  // One status pulse a failing WQE, and the total follows them
+  a_dec_bad_pulse :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      cnt_wqe_bad
+  ) && (cnt_wqe_error == (cnt_wqe_bad != 9'd0)));
+
   // Quiet in reset and the cycle after
   a_dec_reset :
-  assert property (@(posedge clk) $past(rst) |-> !m_dec_valid && !cnt_wqe_error);
+  assert property (@(posedge clk) $past(
+      rst
+  ) |-> !m_dec_valid && !cnt_wqe_error && cnt_wqe_bad == 9'd0);
 
 endmodule
 
@@ -56,5 +71,8 @@ bind mr_wqe_decode mr_wqe_decode_chk #(
     .m_dec_dest(m_dec_dest),
     .m_dec_length(m_dec_length),
     .m_dec_status(m_dec_status),
-    .cnt_wqe_error(cnt_wqe_error)
+    .cnt_wqe_error(cnt_wqe_error),
+    .cnt_wqe_bad(cnt_wqe_bad),
+    .check_valid(check_valid),
+    .result_ready(result_ready)
 );

@@ -114,8 +114,10 @@ module tb_key_check;
       end else begin
         e = expect_q.pop_front();
         if (cycle - e.in_cycle != dut.LATENCY)
-          fail($sformatf("%s: result after %0d cycles, LATENCY is %0d", e.what,
-                         cycle - e.in_cycle, dut.LATENCY));
+          fail(
+              $sformatf(
+              "%s: result after %0d cycles, LATENCY is %0d", e.what, cycle - e.in_cycle, dut.LATENCY
+              ));
         if (m_user != e.user) fail($sformatf("%s: user %h, expected %h", e.what, m_user, e.user));
         if (m_pass != e.pass) fail($sformatf("%s: pass %0d, expected %0d", e.what, m_pass, e.pass));
         if (e.pass) passes++;
@@ -125,8 +127,8 @@ module tb_key_check;
   end
 
   // Present one access in the next cycle, judged against the table of that cycle
-  task automatic access(logic [15:0] key, logic [63:0] addr, int length, logic [4:0] right,
-                        string what, int table_says = -1);
+  task automatic access (logic [15:0] key, logic [63:0] addr, int length, logic [4:0] right,
+                         string what, int table_says = -1);
     bit pass;
     expect_t e;
     s_valid <= 1'b1;
@@ -170,50 +172,50 @@ module tb_key_check;
     @(posedge clk);
 
     // Window 0 covers 0x1000 to 0x10FF
-    access(16'h1230, 64'h1000, 256, LOCAL_READ, "exact fit", 1);
-    access(16'h1230, 64'h1000, 257, LOCAL_READ, "one past the end", 0);
-    access(16'h1230, 64'h1001, 256, LOCAL_READ, "shifted one up", 0);
-    access(16'h1230, 64'h0FFF, 1, LOCAL_READ, "one below the base", 0);
-    access(16'h1230, 64'h10FF, 1, LOCAL_WRITE, "last byte", 1);
-    access(16'h1230, 64'h1100, 1, LOCAL_WRITE, "first byte after", 0);
-    access(16'h1230, 64'h1080, 0, LOCAL_WRITE, "length 0 inside", 1);
-    access(16'h1231, 64'h1000, 1, LOCAL_READ, "tag of another window", 0);
-    access(16'h1220, 64'h1000, 1, LOCAL_READ, "wrong tag", 0);
-    access(16'h1230, 64'h1000, 1, 5'd0, "no right asked", 0);
+    access (16'h1230, 64'h1000, 256, LOCAL_READ, "exact fit", 1);
+    access (16'h1230, 64'h1000, 257, LOCAL_READ, "one past the end", 0);
+    access (16'h1230, 64'h1001, 256, LOCAL_READ, "shifted one up", 0);
+    access (16'h1230, 64'h0FFF, 1, LOCAL_READ, "one below the base", 0);
+    access (16'h1230, 64'h10FF, 1, LOCAL_WRITE, "last byte", 1);
+    access (16'h1230, 64'h1100, 1, LOCAL_WRITE, "first byte after", 0);
+    access (16'h1230, 64'h1080, 0, LOCAL_WRITE, "length 0 inside", 1);
+    access (16'h1231, 64'h1000, 1, LOCAL_READ, "tag of another window", 0);
+    access (16'h1220, 64'h1000, 1, LOCAL_READ, "wrong tag", 0);
+    access (16'h1230, 64'h1000, 1, 5'd0, "no right asked", 0);
 
     // Window 1 ends exactly at 2^64
-    access(16'h0011, 64'hFFFF_FFFF_FFFF_F000, 4096, LOCAL_READ, "fit to the top", 1);
-    access(16'h0011, TOP, 1, LOCAL_WRITE, "last byte of the space", 1);
-    access(16'h0011, TOP, 2, LOCAL_WRITE, "sum wraps by one", 0);
-    access(16'h0011, 64'hFFFF_FFFF_FFFF_FFF8, 4096, LOCAL_READ, "sum wraps far", 0);
-    access(16'h0011, 64'hFFFF_FFFF_FFFF_EFFF, 1, LOCAL_READ, "below the top window", 0);
-    access(16'h0011, 64'hFFFF_FFFF_FFFF_F000, 4096, REMOTE_READ, "right not granted", 0);
+    access (16'h0011, 64'hFFFF_FFFF_FFFF_F000, 4096, LOCAL_READ, "fit to the top", 1);
+    access (16'h0011, TOP, 1, LOCAL_WRITE, "last byte of the space", 1);
+    access (16'h0011, TOP, 2, LOCAL_WRITE, "sum wraps by one", 0);
+    access (16'h0011, 64'hFFFF_FFFF_FFFF_FFF8, 4096, LOCAL_READ, "sum wraps far", 0);
+    access (16'h0011, 64'hFFFF_FFFF_FFFF_EFFF, 1, LOCAL_READ, "below the top window", 0);
+    access (16'h0011, 64'hFFFF_FFFF_FFFF_F000, 4096, REMOTE_READ, "right not granted", 0);
 
     // Window 2 would end past 2^64, so it grants nothing
-    access(16'h0022, 64'hFFFF_FFFF_FFFF_F800, 1, LOCAL_READ, "window end wraps", 0);
-    access(16'h0022, 64'hFFFF_FFFF_FFFF_FF00, 16, LOCAL_READ, "inside a wrapping window", 0);
+    access (16'h0022, 64'hFFFF_FFFF_FFFF_F800, 1, LOCAL_READ, "window end wraps", 0);
+    access (16'h0022, 64'hFFFF_FFFF_FFFF_FF00, 16, LOCAL_READ, "inside a wrapping window", 0);
 
     // Window 3 has length 0
-    access(16'h0033, 64'h2000, 1, LOCAL_READ, "empty window", 0);
-    access(16'h0033, 64'h1FFF, 1, LOCAL_READ, "below an empty window", 0);
+    access (16'h0033, 64'h2000, 1, LOCAL_READ, "empty window", 0);
+    access (16'h0033, 64'h1FFF, 1, LOCAL_READ, "below an empty window", 0);
 
     // Window 4 spans 0 to 2^32 - 2
-    access(16'hFFF4, 64'hFFFF_F000, 4095, LOCAL_WRITE, "large window end", 1);
-    access(16'hFFF4, 64'hFFFF_F000, 4096, LOCAL_WRITE, "large window one over", 0);
-    access(16'hFFF4, 64'h1_0000_0000, 1, LOCAL_WRITE, "above 2^32", 0);
-    access(16'hFFF4, 64'h0, 4096, LOCAL_READ, "read not granted", 0);
+    access (16'hFFF4, 64'hFFFF_F000, 4095, LOCAL_WRITE, "large window end", 1);
+    access (16'hFFF4, 64'hFFFF_F000, 4096, LOCAL_WRITE, "large window one over", 0);
+    access (16'hFFF4, 64'h1_0000_0000, 1, LOCAL_WRITE, "above 2^32", 0);
+    access (16'hFFF4, 64'h0, 4096, LOCAL_READ, "read not granted", 0);
 
     // Invalid window, remote rights only
-    access(16'h0055, 64'h1000, 1, LOCAL_READ, "invalid window", 0);
-    access(16'h0066, 64'h1000, 8, REMOTE_ATOMIC, "remote atomic", 1);
-    access(16'h0066, 64'h1000, 8, LOCAL_READ, "local read on a remote window", 0);
+    access (16'h0055, 64'h1000, 1, LOCAL_READ, "invalid window", 0);
+    access (16'h0066, 64'h1000, 8, REMOTE_ATOMIC, "remote atomic", 1);
+    access (16'h0066, 64'h1000, 8, LOCAL_READ, "local read on a remote window", 0);
 
     // Window 7 spans the carry into the high word
-    access(16'h0077, 64'h0000_0001_FFFF_FF00, 4096, LOCAL_READ, "across the carry, too long", 0);
-    access(16'h0077, 64'h0000_0001_FFFF_FFF0, 256, LOCAL_READ, "across the carry", 1);
-    access(16'h0077, 64'h0000_0002_0000_00F0, 16, LOCAL_READ, "end of the carry window", 1);
-    access(16'h0077, 64'h0000_0002_0000_00F0, 17, LOCAL_READ, "one over the carry window", 0);
-    access(16'h0077, 64'h0000_0000_FFFF_FF00, 1, LOCAL_READ, "high word below", 0);
+    access (16'h0077, 64'h0000_0001_FFFF_FF00, 4096, LOCAL_READ, "across the carry, too long", 0);
+    access (16'h0077, 64'h0000_0001_FFFF_FFF0, 256, LOCAL_READ, "across the carry", 1);
+    access (16'h0077, 64'h0000_0002_0000_00F0, 16, LOCAL_READ, "end of the carry window", 1);
+    access (16'h0077, 64'h0000_0002_0000_00F0, 17, LOCAL_READ, "one over the carry window", 0);
+    access (16'h0077, 64'h0000_0000_FFFF_FF00, 1, LOCAL_READ, "high word below", 0);
     drain();
   endtask
 
@@ -224,9 +226,9 @@ module tb_key_check;
     @(posedge clk);
     fork
       begin
-        access(16'h0888, 64'h5000, 64, LOCAL_READ, "before the change", 1);
-        access(16'h0888, 64'h5000, 64, LOCAL_READ, "after the change", 0);
-        access(16'h0888, 64'h5800, 64, LOCAL_READ, "after the change, moved", 1);
+        access (16'h0888, 64'h5000, 64, LOCAL_READ, "before the change", 1);
+        access (16'h0888, 64'h5000, 64, LOCAL_READ, "after the change", 0);
+        access (16'h0888, 64'h5800, 64, LOCAL_READ, "after the change, moved", 1);
       end
       begin
         @(posedge clk);
@@ -282,7 +284,7 @@ module tb_key_check;
                    random_length());
       end
       if ($urandom_range(99) < valid_pct)
-        access({tag[11:0], window[3:0]}, addr, length, 5'(1 << $urandom_range(4)), "random");
+        access ({tag[11:0], window[3:0]}, addr, length, 5'(1 << $urandom_range(4)), "random");
       else @(posedge clk);
     end
     drain();
