@@ -33,7 +33,7 @@ localparam integer MR_MAX_FRAME_BYTES = 5184;
 localparam integer MR_DESC_RING = 256;  // frame descriptors per peer
 localparam integer MR_RX_WINDOW = 256;  // duplicate window per source
 localparam integer MR_ATOMIC_SLOTS = 32;  // atomics issued and not committed
-localparam integer MR_NUM_COUNTERS = 32;
+localparam integer MR_NUM_COUNTERS = 64;
 localparam integer MR_NUM_KEYS = 16;
 localparam integer MR_KEY_CHECK_LATENCY = 4;  // cycles of mr_key_check
 
@@ -244,7 +244,7 @@ localparam [15:0] MR_REG_CQ_BASE_HI = 16'h0084;
 localparam [15:0] MR_REG_CQ_SIZE = 16'h0088;
 localparam [15:0] MR_REG_CQ_HEAD = 16'h008C;
 localparam [15:0] MR_REG_CQ_TAIL = 16'h0090;
-localparam [15:0] MR_REG_COUNTERS = 16'h0100;  // 32 counters, 4 bytes each
+localparam [15:0] MR_REG_COUNTERS = 16'h0100;  // 64 counters, 4 bytes each
 localparam [15:0] MR_REG_PEERS = 16'h1000;  // 16 bytes a peer
 localparam [15:0] MR_REG_KEYS = 16'h2000;  // 32 bytes a window
 localparam [31:0] MR_ID_VALUE = 32'h4D52_0001;

@@ -108,7 +108,8 @@ module mr_engine #(
   wire [           15:0] cq_tail;
   wire                   engine_idle;
   wire                   irq_event;
-  wire [           31:0] cnt_inc;
+  wire [           63:0] cnt_inc;
+  wire [       6*13-1:0] cnt_bytes;
 
   // Peer table
   wire [  NUM_PEERS-1:0] peer_up;
@@ -186,6 +187,7 @@ module mr_engine #(
       .irq_event(irq_event),
       .irq(irq),
       .cnt_inc(cnt_inc),
+      .cnt_bytes(cnt_bytes),
       .peer_up(peer_up),
       .peer_state(peer_state),
       .peer_epoch(peer_epoch),
@@ -603,12 +605,16 @@ module mr_engine #(
   // Engine idle and counters
   assign engine_idle = fetch_idle && window_idle && commit_idle && (&lane_idle);
 
-  reg [31:0] cnt_all;
+  reg [63:0] cnt_all;
   always @(*) begin
-    cnt_all = lane_cnt_inc[31:0];
+    cnt_all = {32'd0, lane_cnt_inc[31:0]};
     cnt_all[MR_CNT_WQE_ERRORS] = dec_cnt_error;
     cnt_all[MR_CNT_CQ_FULL_STALLS] = cq_full_stall;
+    cnt_all[MR_CNT_WQE_BAD_OPCODE+:9] = dec_cnt_bad;
   end
-  assign cnt_inc = cnt_all;
+  assign cnt_inc   = cnt_all;
+
+  // No unit reports frame bytes yet
+  assign cnt_bytes = {6 * 13{1'b0}};
 
 endmodule

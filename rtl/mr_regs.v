@@ -1,4 +1,4 @@
-// Register file and peer table
+// Register file
 module mr_regs #(
     parameter integer NUM_PORTS = 1,
     // Kept for a uniform parameter list across units
@@ -69,8 +69,9 @@ module mr_regs #(
     input  wire irq_event,
     output wire irq,
 
-    // Counter increments, one bit per counter
-    input wire [31:0] cnt_inc,
+    // Counter increments, one bit per 32-bit counter, and bytes per byte counter
+    input wire [  64-1:0] cnt_inc,
+    input wire [6*13-1:0] cnt_bytes,
 
     // Peer table
     output wire [  NUM_PEERS-1:0] peer_up,
@@ -101,7 +102,6 @@ module mr_regs #(
 
   localparam integer PEER_W = (NUM_PEERS > 1) ? $clog2(NUM_PEERS) : 1;
   localparam [8:0] PEER_LIMIT = NUM_PEERS[8:0];
-  localparam [PEER_W-1:0] LAST_PEER = NUM_PEERS[PEER_W-1:0] - 1'b1;
   localparam [3:0] SIZE_LOG2_MIN = 4'd4;
   localparam [3:0] SIZE_LOG2_MAX = SLOT_W[3:0];
   localparam [31:0] CAPS_VALUE = {NUM_PEERS[15:0], SLOT_W[7:0], NUM_PORTS[7:0]};
@@ -120,14 +120,9 @@ module mr_regs #(
   localparam [15:0] IRQ_COUNT_RESET = 16'd1;
 
   // Address windows, compared on the bits above each window
-  localparam [8:0] COUNTERS_PAGE = 9'h002;  // addr[15:7]
+  localparam [7:0] COUNTERS_PAGE = 8'h01;  // addr[15:8]
   localparam [4:0] PEERS_PAGE = 5'h02;  // addr[15:11]
   localparam [6:0] KEYS_PAGE = 7'h10;  // addr[15:9]
-
-  // Peer address RAM byte lanes: MAC in bytes 0-5, IP in bytes 6-9
-  localparam integer ADDR_RAM_W = 80;
-
-  integer i;
 
   function [31:0] merge;
     input [31:0] old_value;
@@ -197,8 +192,8 @@ module mr_regs #(
 
   // Write decode
   wire [13:0] wr_word = wr_addr_reg[15:2];
-  wire wr_counter = (wr_addr_reg[15:7] == COUNTERS_PAGE);
-  wire [4:0] wr_counter_index = wr_addr_reg[6:2];
+  wire wr_counter = (wr_addr_reg[15:8] == COUNTERS_PAGE);
+  wire [5:0] wr_counter_index = wr_addr_reg[7:2];
   wire [6:0] wr_peer_full = wr_addr_reg[10:4];
   wire wr_peer = (wr_addr_reg[15:11] == PEERS_PAGE) && ({2'b00, wr_peer_full} < PEER_LIMIT);
   wire [PEER_W-1:0] wr_peer_index = wr_addr_reg[4+:PEER_W];
@@ -387,214 +382,6 @@ module mr_regs #(
   assign sq_ring_reset = sq_ring_reset_reg;
   assign cq_ring_reset = cq_ring_reset_reg;
 
-  // Counters, a clear wins over an increment
-  reg [31:0] counter_reg[0:MR_NUM_COUNTERS-1];
-
-  always @(posedge clk) begin
-    for (i = 0; i < MR_NUM_COUNTERS; i = i + 1) begin
-      if (rst) begin
-        counter_reg[i] <= 32'd0;
-      end else if (wr_apply && wr_counter && (wr_counter_index == i[4:0])) begin
-        counter_reg[i] <= 32'd0;
-      end else if (cnt_inc[i] && (counter_reg[i] != 32'hFFFF_FFFF)) begin
-        counter_reg[i] <= counter_reg[i] + 32'd1;
-      end
-    end
-  end
-
-  // Key table
-  reg [63:0] key_base_reg  [0:MR_NUM_KEYS-1];
-  reg [31:0] key_length_reg[0:MR_NUM_KEYS-1];
-  reg [11:0] key_tag_reg   [0:MR_NUM_KEYS-1];
-  reg [ 4:0] key_rights_reg[0:MR_NUM_KEYS-1];
-  reg        key_valid_reg [0:MR_NUM_KEYS-1];
-
-  always @(posedge clk) begin
-    for (i = 0; i < MR_NUM_KEYS; i = i + 1) begin
-      if (rst) begin
-        key_base_reg[i] <= 64'd0;
-        key_length_reg[i] <= 32'd0;
-        key_tag_reg[i] <= 12'd0;
-        key_rights_reg[i] <= 5'd0;
-        key_valid_reg[i] <= 1'b0;
-      end else if (wr_apply && wr_key && (wr_key_index == i[3:0])) begin
-        case (wr_key_word)
-          MR_KEY_BASE_LO_WORD:
-          key_base_reg[i][31:0] <= merge(key_base_reg[i][31:0], wr_data_reg, wr_strb_reg);
-          MR_KEY_BASE_HI_WORD:
-          key_base_reg[i][63:32] <= merge(key_base_reg[i][63:32], wr_data_reg, wr_strb_reg);
-          MR_KEY_LENGTH_WORD:
-          key_length_reg[i] <= merge(key_length_reg[i], wr_data_reg, wr_strb_reg);
-          MR_KEY_ACCESS_WORD: begin
-            if (wr_strb_reg[0]) key_tag_reg[i][7:0] <= wr_data_reg[7:0];
-            if (wr_strb_reg[1]) key_tag_reg[i][11:8] <= wr_data_reg[11:8];
-            if (wr_strb_reg[2]) key_rights_reg[i] <= wr_data_reg[20:16];
-            if (wr_strb_reg[3]) key_valid_reg[i] <= wr_data_reg[31];
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  genvar k;
-  generate
-    for (k = 0; k < MR_NUM_KEYS; k = k + 1) begin : g_key
-      assign key_valid[k] = key_valid_reg[k];
-      assign key_tag[k*12+:12] = key_tag_reg[k];
-      assign key_rights[k*5+:5] = key_rights_reg[k];
-      assign key_base[k*64+:64] = key_base_reg[k];
-      assign key_length[k*32+:32] = key_length_reg[k];
-    end
-  endgenerate
-
-  // Peer state and epoch
-  reg [1:0] peer_state_reg[0:NUM_PEERS-1];
-  reg [7:0] peer_epoch_reg[0:NUM_PEERS-1];
-  reg peer_pending_reg[0:NUM_PEERS-1];
-  reg [1:0] peer_pending_state_reg[0:NUM_PEERS-1];
-  reg [7:0] peer_pending_epoch_reg[0:NUM_PEERS-1];
-  reg [PEER_W-1:0] scan_reg;
-  reg open_valid_reg;
-  reg [7:0] open_index_reg;
-  reg down_valid_reg;
-  reg [7:0] down_index_reg;
-
-  wire hw_down_hit = hw_down_valid && ({1'b0, hw_down_index} < PEER_LIMIT) &&
-      (peer_state_reg[hw_down_index[PEER_W-1:0]] == MR_PEER_UP);
-  wire [PEER_W-1:0] hw_down_peer = hw_down_index[PEER_W-1:0];
-
-  // Requested state and epoch, unwritten bytes keep the current value
-  wire [1:0] wr_cur_state = peer_state_reg[wr_peer_index];
-  wire [1:0] wr_req_state = wr_strb_reg[0] ? wr_data_reg[1:0] : wr_cur_state;
-  wire [7:0] wr_req_epoch = wr_strb_reg[1] ? wr_data_reg[15:8] : peer_epoch_reg[wr_peer_index];
-  wire wr_state_apply = wr_apply && wr_peer_state;
-  wire wr_open = wr_state_apply && (wr_cur_state == MR_PEER_DISABLED) && (wr_req_state == MR_PEER_UP);
-  wire wr_down = wr_state_apply && (wr_cur_state == MR_PEER_UP) &&
-      ((wr_req_state == MR_PEER_DOWN) || (wr_req_state == MR_PEER_DISABLED));
-  wire wr_leave = wr_state_apply && (wr_cur_state == MR_PEER_DOWN) &&
-      ((wr_req_state == MR_PEER_UP) || (wr_req_state == MR_PEER_DISABLED));
-
-  // Register the busy bits as they arrive from the lanes, so that no lane
-  // register reaches the peer state through the scan mux. A request to leave
-  // DOWN then completes a cycle after its peer falls quiet.
-  reg [NUM_PEERS-1:0] peer_busy_reg;
-
-  always @(posedge clk) begin
-    if (rst) peer_busy_reg <= {NUM_PEERS{1'b1}};
-    else peer_busy_reg <= peer_busy;
-  end
-
-  // Complete one pending request a cycle, found by a rotating scan
-  wire scan_fire = !hw_down_hit && !wr_open && !wr_down && !wr_leave &&
-      peer_pending_reg[scan_reg] && !peer_busy_reg[scan_reg];
-
-  always @(posedge clk) begin
-    if (rst) begin
-      scan_reg <= {PEER_W{1'b0}};
-      open_valid_reg <= 1'b0;
-      open_index_reg <= 8'd0;
-      down_valid_reg <= 1'b0;
-      down_index_reg <= 8'd0;
-      for (i = 0; i < NUM_PEERS; i = i + 1) begin
-        peer_state_reg[i] <= MR_PEER_DISABLED;
-        peer_epoch_reg[i] <= 8'd0;
-        peer_pending_reg[i] <= 1'b0;
-        peer_pending_state_reg[i] <= MR_PEER_DISABLED;
-        peer_pending_epoch_reg[i] <= 8'd0;
-      end
-    end else begin
-      scan_reg <= (scan_reg == LAST_PEER) ? {PEER_W{1'b0}} : scan_reg + 1'b1;
-      open_valid_reg <= 1'b0;
-      down_valid_reg <= 1'b0;
-
-      if (hw_down_hit) begin
-        peer_state_reg[hw_down_peer] <= MR_PEER_DOWN;
-        down_valid_reg <= 1'b1;
-        down_index_reg <= hw_down_index;
-      end else if (wr_open) begin
-        peer_state_reg[wr_peer_index] <= MR_PEER_UP;
-        peer_epoch_reg[wr_peer_index] <= wr_req_epoch;
-        open_valid_reg <= 1'b1;
-        open_index_reg <= {1'b0, wr_peer_full};
-      end else if (wr_down) begin
-        peer_state_reg[wr_peer_index] <= MR_PEER_DOWN;
-        down_valid_reg <= 1'b1;
-        down_index_reg <= {1'b0, wr_peer_full};
-      end else if (wr_leave) begin
-        peer_pending_reg[wr_peer_index] <= 1'b1;
-        peer_pending_state_reg[wr_peer_index] <= wr_req_state;
-        peer_pending_epoch_reg[wr_peer_index] <= wr_req_epoch;
-      end else if (scan_fire) begin
-        peer_pending_reg[scan_reg] <= 1'b0;
-        peer_state_reg[scan_reg]   <= peer_pending_state_reg[scan_reg];
-        if (peer_pending_state_reg[scan_reg] == MR_PEER_UP) begin
-          peer_epoch_reg[scan_reg] <= peer_pending_epoch_reg[scan_reg];
-          open_valid_reg <= 1'b1;
-          open_index_reg <= {{(8 - PEER_W) {1'b0}}, scan_reg};
-        end
-      end
-    end
-  end
-
-  assign peer_open_valid = open_valid_reg;
-  assign peer_open_index = open_index_reg;
-  assign peer_down_valid = down_valid_reg;
-  assign peer_down_index = down_index_reg;
-
-  generate
-    for (k = 0; k < NUM_PEERS; k = k + 1) begin : g_peer
-      assign peer_up[k] = (peer_state_reg[k] == MR_PEER_UP);
-      assign peer_state[k*2+:2] = peer_state_reg[k];
-      assign peer_epoch[k*8+:8] = peer_epoch_reg[k];
-    end
-  endgenerate
-
-  // Peer MAC and IP, one copy for the datapath and one for register reads
-  reg  [ADDR_RAM_W-1:0] addr_wr_data;
-  reg  [           9:0] addr_wr_be;
-  wire                  addr_wr_en = wr_apply && wr_peer && (wr_peer_word != MR_PEER_STATE_WORD);
-  wire [ADDR_RAM_W-1:0] addr_rd_data;
-  wire [ADDR_RAM_W-1:0] axil_addr_rd_data;
-
-  always @(*) begin
-    addr_wr_data = {ADDR_RAM_W{1'b0}};
-    addr_wr_be   = 10'd0;
-    case (wr_peer_word)
-      MR_PEER_MAC_LO_WORD: begin
-        addr_wr_data[31:0] = wr_data_reg;
-        addr_wr_be[3:0] = wr_strb_reg;
-      end
-      MR_PEER_MAC_HI_WORD: begin
-        addr_wr_data[47:32] = wr_data_reg[15:0];
-        addr_wr_be[5:4] = wr_strb_reg[1:0];
-      end
-      MR_PEER_IP_WORD: begin
-        addr_wr_data[79:48] = wr_data_reg;
-        addr_wr_be[9:6] = wr_strb_reg;
-      end
-      default: ;
-    endcase
-  end
-
-  mr_ram_1r1w_be #(
-      .WIDTH (ADDR_RAM_W),
-      .DEPTH (NUM_PEERS),
-      .ADDR_W(PEER_W)
-  ) u_peer_addr (
-      .clk(clk),
-      .wr_en(addr_wr_en),
-      .wr_addr(wr_peer_index),
-      .wr_data(addr_wr_data),
-      .wr_be(addr_wr_be),
-      .rd_en(1'b1),
-      .rd_addr(peer_addr_index[PEER_W-1:0]),
-      .rd_data(addr_rd_data)
-  );
-
-  assign peer_addr_mac = addr_rd_data[47:0];
-  assign peer_addr_ip  = addr_rd_data[79:48];
-
   // Read channel: accept, gather by group, select
   reg         rd_stage1_reg;
   reg  [15:2] rd_addr_reg;
@@ -613,30 +400,87 @@ module mr_regs #(
   assign s_axil_rdata = rdata_reg;
   assign s_axil_rresp = AXI_OKAY;
 
-  mr_ram_1r1w_be #(
-      .WIDTH (ADDR_RAM_W),
-      .DEPTH (NUM_PEERS),
-      .ADDR_W(PEER_W)
-  ) u_peer_addr_axil (
+  wire [13:0] rd_word = rd_addr_reg[15:2];
+  wire        rd_counter = (rd_addr_reg[15:8] == COUNTERS_PAGE);
+  wire [ 6:0] rd_peer_full = rd_addr_reg[10:4];
+  wire        rd_peer = (rd_addr_reg[15:11] == PEERS_PAGE) && ({2'b00, rd_peer_full} < PEER_LIMIT);
+  wire [ 3:0] rd_peer_word = {rd_addr_reg[3:2], 2'b00};
+  wire        rd_key = (rd_addr_reg[15:9] == KEYS_PAGE);
+
+  // Counters. Hardware DOWNs come from the retry limit alone while NAKs are not built.
+  wire [31:0] counter_rd_data;
+  wire        hw_down_taken;
+  wire [63:0] counter_events = cnt_inc | ({63'd0, hw_down_taken} << MR_CNT_RETRY_LIMIT);
+
+  mr_reg_counters u_counters (
       .clk(clk),
-      .wr_en(addr_wr_en),
-      .wr_addr(wr_peer_index),
-      .wr_data(addr_wr_data),
-      .wr_be(addr_wr_be),
-      .rd_en(rd_accept),
-      .rd_addr(s_axil_araddr[4+:PEER_W]),
-      .rd_data(axil_addr_rd_data)
+      .rst(rst),
+      .cnt_inc(counter_events),
+      .cnt_bytes(cnt_bytes),
+      .clear_valid(wr_apply && wr_counter),
+      .clear_index(wr_counter_index),
+      .rd_valid(rd_stage1_reg && rd_counter),
+      .rd_index(rd_addr_reg[7:2]),
+      .rd_data(counter_rd_data)
   );
 
-  wire [13:0] rd_word = rd_addr_reg[15:2];
-  wire rd_counter = (rd_addr_reg[15:7] == COUNTERS_PAGE);
-  wire [6:0] rd_peer_full = rd_addr_reg[10:4];
-  wire rd_peer = (rd_addr_reg[15:11] == PEERS_PAGE) && ({2'b00, rd_peer_full} < PEER_LIMIT);
-  wire [PEER_W-1:0] rd_peer_index = rd_addr_reg[4+:PEER_W];
-  wire [3:0] rd_peer_word = {rd_addr_reg[3:2], 2'b00};
-  wire rd_key = (rd_addr_reg[15:9] == KEYS_PAGE);
-  wire [3:0] rd_key_index = rd_addr_reg[8:5];
-  wire [4:0] rd_key_word = {rd_addr_reg[4:2], 2'b00};
+  // Key table
+  wire [31:0] key_rd_data;
+
+  mr_reg_keys u_keys (
+      .clk(clk),
+      .rst(rst),
+      .wr_valid(wr_apply && wr_key),
+      .wr_index(wr_key_index),
+      .wr_word(wr_key_word),
+      .wr_data(wr_data_reg),
+      .wr_strb(wr_strb_reg),
+      .rd_index(rd_addr_reg[8:5]),
+      .rd_word({rd_addr_reg[4:2], 2'b00}),
+      .rd_data(key_rd_data),
+      .key_valid(key_valid),
+      .key_tag(key_tag),
+      .key_rights(key_rights),
+      .key_base(key_base),
+      .key_length(key_length)
+  );
+
+  // Peer table
+  wire [31:0] peer_rd_state;
+  wire [79:0] axil_addr_rd_data;
+
+  mr_reg_peers #(
+      .NUM_PEERS(NUM_PEERS),
+      .PEER_W(PEER_W)
+  ) u_peers (
+      .clk(clk),
+      .rst(rst),
+      .wr_valid(wr_apply && wr_peer),
+      .wr_index(wr_peer_index),
+      .wr_full(wr_peer_full),
+      .wr_word(wr_peer_word),
+      .wr_data(wr_data_reg),
+      .wr_strb(wr_strb_reg),
+      .rd_ram_en(rd_accept),
+      .rd_ram_index(s_axil_araddr[4+:PEER_W]),
+      .rd_addr_data(axil_addr_rd_data),
+      .rd_index(rd_addr_reg[4+:PEER_W]),
+      .rd_state_data(peer_rd_state),
+      .peer_up(peer_up),
+      .peer_state(peer_state),
+      .peer_epoch(peer_epoch),
+      .peer_open_valid(peer_open_valid),
+      .peer_open_index(peer_open_index),
+      .peer_down_valid(peer_down_valid),
+      .peer_down_index(peer_down_index),
+      .hw_down_valid(hw_down_valid),
+      .hw_down_index(hw_down_index),
+      .peer_busy(peer_busy),
+      .peer_addr_index(peer_addr_index),
+      .peer_addr_mac(peer_addr_mac),
+      .peer_addr_ip(peer_addr_ip),
+      .hw_down_taken(hw_down_taken)
+  );
 
   reg rd_peer_addr_sel;
   reg [31:0] rd_group_data;
@@ -645,28 +489,15 @@ module mr_regs #(
     rd_peer_addr_sel = 1'b0;
     rd_group_data = 32'd0;
     if (rd_counter) begin
-      rd_group_data = counter_reg[rd_addr_reg[6:2]];
+      rd_group_data = counter_rd_data;
     end else if (rd_peer) begin
       if (rd_peer_word == MR_PEER_STATE_WORD) begin
-        rd_group_data = {16'd0, peer_epoch_reg[rd_peer_index], 6'd0, peer_state_reg[rd_peer_index]};
+        rd_group_data = peer_rd_state;
       end else begin
         rd_peer_addr_sel = 1'b1;
       end
     end else if (rd_key) begin
-      case (rd_key_word)
-        MR_KEY_BASE_LO_WORD: rd_group_data = key_base_reg[rd_key_index][31:0];
-        MR_KEY_BASE_HI_WORD: rd_group_data = key_base_reg[rd_key_index][63:32];
-        MR_KEY_LENGTH_WORD: rd_group_data = key_length_reg[rd_key_index];
-        MR_KEY_ACCESS_WORD:
-        rd_group_data = {
-          key_valid_reg[rd_key_index],
-          10'd0,
-          key_rights_reg[rd_key_index],
-          4'd0,
-          key_tag_reg[rd_key_index]
-        };
-        default: rd_group_data = 32'd0;
-      endcase
+      rd_group_data = key_rd_data;
     end else begin
       case (rd_word)
         MR_REG_ID[15:2]: rd_group_data = MR_ID_VALUE;

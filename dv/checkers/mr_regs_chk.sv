@@ -1,4 +1,4 @@
-// Register file checks
+// Register file and counter block checks
 module mr_regs_chk #(
     parameter int NUM_PEERS = 32
 ) (
@@ -26,9 +26,7 @@ module mr_regs_chk #(
     input logic [7:0] peer_open_index,
     input logic [7:0] peer_down_index,
     input logic [2*NUM_PEERS-1:0] peer_state,
-    input logic irq,
-    input logic [31:0] cnt_inc,
-    input logic [31:0] counters[32]
+    input logic irq
 );
 
   // Quiet in reset and the first cycle after it, sampled from the second reset cycle on
@@ -88,25 +86,6 @@ module mr_regs_chk #(
     end
   endgenerate
 
-  // Counters step by one on an increment, saturate, and only a write clears them
-  generate
-    for (genvar c = 0; c < 32; c++) begin : g_counter
-      a_counter_step :
-      assert property (@(posedge clk) disable iff (rst)
-        counters[c] == 32'd0 || counters[c] == $past(
-          counters[c]
-      ) || ($past(
-          cnt_inc[c]
-      ) && counters[c] == $past(
-          counters[c]
-      ) + 32'd1));
-      a_counter_saturate :
-      assert property (@(posedge clk) disable iff (rst) $past(
-          counters[c]
-      ) == 32'hFFFF_FFFF |-> counters[c] == 32'hFFFF_FFFF || counters[c] == 32'd0);
-    end
-  endgenerate
-
 endmodule
 
 bind mr_regs mr_regs_chk #(
@@ -136,7 +115,82 @@ bind mr_regs mr_regs_chk #(
     .peer_open_index(peer_open_index),
     .peer_down_index(peer_down_index),
     .peer_state(peer_state),
-    .irq(irq),
+    .irq(irq)
+);
+
+// Counter block checks
+module mr_reg_counters_chk #(
+    parameter int NUM_EVENT = 50,
+    parameter int NUM_BYTE  = 6
+) (
+    input logic clk,
+    input logic rst,
+    input logic [63:0] cnt_inc,
+    input logic [6*13-1:0] cnt_bytes,
+    input logic [31:0] counters[NUM_EVENT],
+    input logic [31:0] bytes_low[NUM_BYTE],
+    input logic bytes_carry[NUM_BYTE],
+    input logic [31:0] bytes_high[NUM_BYTE],
+    input logic [31:0] captured_high[NUM_BYTE],
+    input logic rd_valid,
+    input logic [5:0] rd_index
+);
+
+  // Counters step by one on an increment, saturate, and only a write clears them
+  generate
+    for (genvar c = 0; c < NUM_EVENT; c++) begin : g_counter
+      a_counter_step :
+      assert property (@(posedge clk) disable iff (rst)
+        counters[c] == 32'd0 || counters[c] == $past(
+          counters[c]
+      ) || ($past(
+          cnt_inc[c]
+      ) && counters[c] == $past(
+          counters[c]
+      ) + 32'd1));
+      a_counter_saturate :
+      assert property (@(posedge clk) disable iff (rst) $past(
+          counters[c]
+      ) == 32'hFFFF_FFFF |-> counters[c] == 32'hFFFF_FFFF || counters[c] == 32'd0);
+    end
+  endgenerate
+
+  // Byte counters add their bytes modulo 2^64, and only a write clears them
+  generate
+    for (genvar k = 0; k < NUM_BYTE; k++) begin : g_bytes
+      logic [63:0] total;
+      assign total = {bytes_high[k] + 32'(bytes_carry[k]), bytes_low[k]};
+      a_bytes_step :
+      assert property (@(posedge clk) disable iff (rst) total == 64'd0 || total == $past(
+          total
+      ) + 64'($past(
+          cnt_bytes[13*k+:13]
+      )));
+
+      // A read of the low word captures the high word that belongs to it
+      a_bytes_capture :
+      assert property (@(posedge clk) disable iff (rst)
+        rd_valid && rd_index == 6'(50 + 2 * k) |=> captured_high[k] == $past(
+          total[63:32]
+      ));
+    end
+  endgenerate
+
+endmodule
+
+bind mr_reg_counters mr_reg_counters_chk #(
+    .NUM_EVENT(NUM_EVENT),
+    .NUM_BYTE (NUM_BYTE)
+) u_counters_chk (
+    .clk(clk),
+    .rst(rst),
     .cnt_inc(cnt_inc),
-    .counters(counter_reg)
+    .cnt_bytes(cnt_bytes),
+    .counters(counter_reg),
+    .bytes_low(bytes_low_reg),
+    .bytes_carry(bytes_carry_reg),
+    .bytes_high(bytes_high_reg),
+    .captured_high(captured_high_reg),
+    .rd_valid(rd_valid),
+    .rd_index(rd_index)
 );

@@ -65,7 +65,8 @@ module tb_regs;
   logic engine_idle = 1'b1;
   logic irq_event = 1'b0;
   logic irq;
-  logic [31:0] cnt_inc = '0;
+  logic [63:0] cnt_inc = '0;
+  logic [6*13-1:0] cnt_bytes = '0;
   logic [NUM_PEERS-1:0] peer_up;
   logic [2*NUM_PEERS-1:0] peer_state;
   logic [8*NUM_PEERS-1:0] peer_epoch;
@@ -139,6 +140,7 @@ module tb_regs;
       .irq_event(irq_event),
       .irq(irq),
       .cnt_inc(cnt_inc),
+      .cnt_bytes(cnt_bytes),
       .peer_up(peer_up),
       .peer_state(peer_state),
       .peer_epoch(peer_epoch),
@@ -317,22 +319,141 @@ module tb_regs;
     if (!rst && cq_ring_reset) cq_reset_pulses++;
   end
 
-  // Counter model
-  longint counter_model[32];
+  // Counter model: 50 event counters, then six 64-bit byte counters
+  localparam int NUM_EVENT = 50;
+  localparam int FIRST_BYTE = 50;
+  longint counter_model[NUM_EVENT];
+  longint unsigned bytes_model[6];
   bit counting = 1'b0;
-  logic [31:0] extra_inc = '0;
+  int bytes_max = 5184;
+  logic [63:0] extra_inc = '0;
 
   always @(posedge clk) begin
     if (!rst && counting) begin
-      logic [31:0] pulse;
-      pulse = {$urandom} & {$urandom};
+      logic [63:0] pulse;
+      pulse = {$urandom, $urandom} & {$urandom, $urandom};
       cnt_inc <= pulse | extra_inc;
-      for (int c = 0; c < 32; c++)
+      for (int c = 0; c < NUM_EVENT; c++)
       if (pulse[c] && counter_model[c] != 'hFFFFFFFF) counter_model[c]++;
+      for (int k = 0; k < 6; k++) begin
+        int amount;
+        amount = ($urandom_range(99) < 50) ? 0 : $urandom_range(bytes_max);
+        cnt_bytes[13*k+:13] <= 13'(amount);
+        bytes_model[k] += amount;
+      end
     end else begin
-      cnt_inc <= extra_inc;
+      cnt_inc   <= extra_inc;
+      cnt_bytes <= '0;
     end
   end
+
+  // Byte counters: the low word read captures the high word, carries, and clears
+  task automatic byte_counters();
+    logic [31:0] low, high;
+    longint unsigned start;
+    $display("counters: byte counter capture, carry and clear");
+    for (int k = 0; k < 6; k++) begin
+      int low_index = FIRST_BYTE + 2 * k;
+      // Move the low word close to its carry
+      $assertoff(0, dut.u_counters.u_counters_chk);
+      @(negedge clk);
+      dut.u_counters.bytes_low_reg[k] = 32'hFFFF_F000 - 32'($urandom_range(4096));
+      dut.u_counters.bytes_high_reg[k] = {$urandom};
+      bytes_model[k] = {dut.u_counters.bytes_high_reg[k], dut.u_counters.bytes_low_reg[k]};
+      start = bytes_model[k];
+      @(posedge clk);
+      @(negedge clk);
+      $asserton(0, dut.u_counters.u_counters_chk);
+      // Count across the carry while the low word is read, then read the high word
+      counting = 1'b1;
+      fork
+        axil_read('h0100 + 4 * low_index, low);
+        repeat (20) @(posedge clk);
+      join_any
+      wait fork;
+      counting = 1'b0;
+      repeat (3) @(posedge clk);
+      axil_read('h0100 + 4 * (low_index + 1), high);
+      checks++;
+      if ({high, low} > bytes_model[k] || {high, low} < start)
+        fail($sformatf("byte counter %0d read %h:%h, counted %h", k, high, low, bytes_model[k]));
+      // A quiet read pair gives the exact count across the carry
+      check_read("byte counter low, quiet", 'h0100 + 4 * low_index, bytes_model[k] & 'hFFFFFFFF);
+      check_read("byte counter high, quiet", 'h0100 + 4 * (low_index + 1), bytes_model[k] >> 32);
+      checks++;
+      if ((bytes_model[k] >> 32) == (start >> 32)) fail("the low word never carried");
+      // A low word read in the cycle a carry is still on its way to the high word
+      fork
+        axil_read('h0100 + 4 * low_index, low);
+        begin
+          do @(negedge clk); while (!(arvalid && arready));
+          @(negedge clk);
+          $assertoff(0, dut.u_counters.u_counters_chk);
+          dut.u_counters.bytes_low_reg[k]   = 32'h0000_0010;
+          dut.u_counters.bytes_carry_reg[k] = 1'b1;
+          dut.u_counters.bytes_high_reg[k]  = 32'h1234_5678;
+          @(posedge clk);
+          @(negedge clk);
+          $asserton(0, dut.u_counters.u_counters_chk);
+        end
+      join
+      expect_eq("low word read beside a carry", low, 'h10);
+      check_read("high word captured with the carry", 'h0100 + 4 * (low_index + 1), 'h12345679);
+      // A write to either word clears the pair
+      axil_write('h0100 + 4 * (low_index + (k % 2)), 'hFFFFFFFF);
+      bytes_model[k] = 0;
+      check_read("byte counter low cleared", 'h0100 + 4 * low_index, 0);
+      check_read("byte counter high cleared", 'h0100 + 4 * (low_index + 1), 0);
+    end
+  endtask
+
+  // A key word takes effect by the second cycle after its B response, and not
+  // before its write is accepted
+  task automatic key_timing();
+    $display("key table: a word takes effect by the second cycle after B");
+    for (int round = 0; round < 32; round++) begin
+      int k = $urandom_range(15);
+      int word = $urandom_range(3);
+      logic [31:0] value = {$urandom};
+      logic [31:0] old_value;
+      axil_read('h2000 + 32 * k + 4 * word, old_value);
+      fork
+        axil_write('h2000 + 32 * k + 4 * word, value);
+        begin
+          do begin
+            @(negedge clk);
+            checks++;
+            if (key_word(k, word) != old_value)
+              fail($sformatf("key %0d word %0d changed before its write was accepted", k, word));
+          end while (!(awvalid && awready));
+          do @(negedge clk); while (!(bvalid && bready));
+          repeat (3) @(posedge clk);
+          @(negedge clk);
+          checks++;
+          if (key_word(k, word) != (word == 3 ? value & 'h801F0FFF : value))
+            fail($sformatf(
+                 "key %0d word %0d reads %h at the second cycle after B, written %h",
+                 k,
+                 word,
+                 key_word(
+                     k, word
+                 ),
+                 value
+                 ));
+        end
+      join
+    end
+  endtask
+
+  // A key word as the key table ports show it
+  function automatic logic [31:0] key_word(int k, int word);
+    case (word)
+      0: return key_base[64*k+:32];
+      1: return key_base[64*k+32+:32];
+      2: return key_length[32*k+:32];
+      default: return {key_valid[k], 10'd0, key_rights[5*k+:5], 4'd0, key_tag[12*k+:12]};
+    endcase
+  endfunction
 
   initial begin
     logic [31:0] data;
@@ -395,7 +516,7 @@ module tb_regs;
     check_read("STATUS", 'h000C, 1);
     check_read("SQ_HEAD", 'h0070, sq_head);
     check_read("CQ_TAIL", 'h0090, cq_tail);
-    for (int c = 0; c < 32; c++) check_read("counter at reset", 'h0100 + 4 * c, 0);
+    for (int c = 0; c < 64; c++) check_read("counter at reset", 'h0100 + 4 * c, 0);
     for (int p = 0; p < NUM_PEERS; p++) check_peer(p, DISABLED, 0);
     for (int k = 0; k < 16; k++)
     for (int w = 0; w < 4; w++) check_read("key at reset", 'h2000 + 32 * k + 4 * w, 0);
@@ -465,7 +586,8 @@ module tb_regs;
         'h0074,
         'h0094,
         'h00FC,
-        'h0180,
+        'h01F8,
+        'h01FC,
         'h0FFC,
         'h1000 + 16 * NUM_PEERS,
         'h17F0,
@@ -532,25 +654,40 @@ module tb_regs;
 
     // Counters: random increments, clear by write, saturation
     $display("counters: random increments");
-    for (int c = 0; c < 32; c++) counter_model[c] = 0;
+    for (int c = 0; c < NUM_EVENT; c++) counter_model[c] = 0;
+    for (int k = 0; k < 6; k++) bytes_model[k] = 0;
     counting = 1'b1;
     repeat (500) @(posedge clk);
     counting = 1'b0;
     repeat (2) @(posedge clk);
-    for (int c = 0; c < 32; c++) check_read("counter", 'h0100 + 4 * c, counter_model[c]);
+    for (int c = 0; c < NUM_EVENT; c++) check_read("counter", 'h0100 + 4 * c, counter_model[c]);
+    for (int k = 0; k < 6; k++) begin
+      check_read("byte counter low", 'h0100 + 4 * (FIRST_BYTE + 2 * k),
+                 bytes_model[k] & 'hFFFFFFFF);
+      check_read("byte counter high", 'h0100 + 4 * (FIRST_BYTE + 2 * k + 1), bytes_model[k] >> 32);
+    end
+    check_read("index 62", 'h0100 + 4 * 62, 0);
+    check_read("index 63", 'h0100 + 4 * 63, 0);
     axil_write('h0100 + 4 * 7, 'h5A5A5A5A);
     axil_write('h0100 + 4 * 31, 0, 4'h0);
+    axil_write('h0100 + 4 * 49, 0);
     check_read("counter 7 cleared", 'h0100 + 4 * 7, 0);
     check_read("counter 31 cleared", 'h0100 + 4 * 31, 0);
+    check_read("counter 49 cleared", 'h0100 + 4 * 49, 0);
     check_read("counter 8 kept", 'h0100 + 4 * 8, counter_model[8]);
+    check_read("counter 40 kept", 'h0100 + 4 * 40, counter_model[40]);
+    counter_model[7]  = 0;
+    counter_model[31] = 0;
+    counter_model[49] = 0;
+    byte_counters();
     $display("counters: saturation from a deposited value");
-    $assertoff(0, dut.u_regs_chk);
+    $assertoff(0, dut.u_counters.u_counters_chk);
     @(negedge clk);
-    dut.counter_reg[3] = 32'hFFFF_FFFD;
+    dut.u_counters.counter_reg[3] = 32'hFFFF_FFFD;
     @(posedge clk);
     @(negedge clk);
-    $asserton(0, dut.u_regs_chk);
-    extra_inc <= 32'h8;
+    $asserton(0, dut.u_counters.u_counters_chk);
+    extra_inc <= 64'h8;
     repeat (5) @(posedge clk);
     extra_inc <= '0;
     check_read("counter 3 saturated", 'h0100 + 4 * 3, 'hFFFFFFFF);
@@ -589,6 +726,7 @@ module tb_regs;
     check_read("key access lane 2 cleared", 'h2000 + 32 * 5 + 'hC, 'h80000FFF);
     expect_eq("key_rights port of key 5", key_rights[5*5+:5], 0);
     expect_eq("key_valid port of key 5", key_valid[5], 1);
+    key_timing();
 
     // Peer MAC and IP through registers and the lookup port
     $display("peer addresses");
@@ -686,6 +824,7 @@ module tb_regs;
     @(posedge clk);
     hw_down_valid <= 1'b0;
     expect_pulses("hardware down of a down peer", none, none);
+    check_read("RETRY_LIMIT counts the hardware DOWN", 'h0100 + 4 * 43, counter_model[43] + 1);
 
     // Several peers leaving DOWN at once
     axil_write(peer_addr(7, 0), (8'h70 << 8) | UP);
