@@ -35,7 +35,7 @@ localparam integer MR_RX_WINDOW = 256;  // duplicate window per source
 localparam integer MR_ATOMIC_SLOTS = 32;  // atomics issued and not committed
 localparam integer MR_NUM_COUNTERS = 64;
 localparam integer MR_NUM_KEYS = 16;
-localparam integer MR_KEY_CHECK_LATENCY = 4;  // cycles of mr_key_check
+localparam integer MR_KEY_CHECK_LATENCY = 2;  // cycles of mr_key_check
 
 // AXI4 master IDs: client index above a client-local tag
 localparam integer MR_AXI_ID_W = 10;

@@ -48,35 +48,37 @@ module mr_wqe_decode #(
   localparam [15:0] ATOMIC_LENGTH = 16'd8;
   localparam [12:0] ATOMIC_PADDED = 13'd16;
 
+  integer        i;
+
   // Header fields
-  wire [ 3:0] opcode = s_wqe_header[MR_WQE_OPCODE_LSB+:4];
-  wire [ 3:0] opcode_rsvd = s_wqe_header[MR_WQE_OPRSVD_LSB+:4];
-  wire [ 7:0] flags = s_wqe_header[MR_WQE_FLAGS_LSB+:8];
-  wire [ 7:0] blocks = s_wqe_header[MR_WQE_BLOCKS_LSB+:8];
-  wire [ 7:0] dest = s_wqe_header[MR_WQE_DEST_LSB+:8];
-  wire [15:0] length = s_wqe_header[MR_WQE_LENGTH_LSB+:16];
-  wire [63:0] raddr = s_wqe_header[MR_WQE_RADDR_LSB+:64];
-  wire [63:0] laddr = s_wqe_header[MR_WQE_LADDR_LSB+:64];
-  wire [15:0] lkey = s_wqe_header[MR_WQE_LKEY_LSB+:16];
-  wire        inline_flag = flags[MR_FLAG_INLINE];
+  wire    [ 3:0] opcode = s_wqe_header[MR_WQE_OPCODE_LSB+:4];
+  wire    [ 3:0] opcode_rsvd = s_wqe_header[MR_WQE_OPRSVD_LSB+:4];
+  wire    [ 7:0] flags = s_wqe_header[MR_WQE_FLAGS_LSB+:8];
+  wire    [ 7:0] blocks = s_wqe_header[MR_WQE_BLOCKS_LSB+:8];
+  wire    [ 7:0] dest = s_wqe_header[MR_WQE_DEST_LSB+:8];
+  wire    [15:0] length = s_wqe_header[MR_WQE_LENGTH_LSB+:16];
+  wire    [63:0] raddr = s_wqe_header[MR_WQE_RADDR_LSB+:64];
+  wire    [63:0] laddr = s_wqe_header[MR_WQE_LADDR_LSB+:64];
+  wire    [15:0] lkey = s_wqe_header[MR_WQE_LKEY_LSB+:16];
+  wire           inline_flag = flags[MR_FLAG_INLINE];
 
   // Opcode classes
-  wire        is_nop = (opcode == MR_OP_NOP);
-  wire        is_put = (opcode == MR_OP_PUT);
-  wire        is_get = (opcode == MR_OP_GET);
-  wire        is_atomic = (opcode == MR_OP_FADD) || (opcode == MR_OP_CAS);
-  wire        is_inline_put = is_put && inline_flag;
+  wire           is_nop = (opcode == MR_OP_NOP);
+  wire           is_put = (opcode == MR_OP_PUT);
+  wire           is_get = (opcode == MR_OP_GET);
+  wire           is_atomic = (opcode == MR_OP_FADD) || (opcode == MR_OP_CAS);
+  wire           is_inline_put = is_put && inline_flag;
 
   // Checks 1 to 4
-  wire        bad_opcode = (opcode > MR_OP_CAS) || (opcode_rsvd != 4'd0);
-  wire        bad_flags = ((flags & MR_FLAG_RSVD_MASK) != 8'd0) || (inline_flag && !is_put);
-  wire        blocks_in_range = (blocks >= 8'd1) && (blocks <= 8'd4);
-  wire [11:0] inline_data_blocks = {1'b0, length[15:5]} + {11'd0, (length[4:0] != 5'd0)};
-  wire [11:0] expected_blocks = is_inline_put ? inline_data_blocks + 12'd1 : 12'd1;
-  wire        bad_block_count = ({4'd0, blocks} != expected_blocks);
+  wire           bad_opcode = (opcode > MR_OP_CAS) || (opcode_rsvd != 4'd0);
+  wire           bad_flags = ((flags & MR_FLAG_RSVD_MASK) != 8'd0) || (inline_flag && !is_put);
+  wire           blocks_in_range = (blocks >= 8'd1) && (blocks <= 8'd4);
+  wire    [11:0] inline_data_blocks = {1'b0, length[15:5]} + {11'd0, (length[4:0] != 5'd0)};
+  wire    [11:0] expected_blocks = is_inline_put ? inline_data_blocks + 12'd1 : 12'd1;
+  wire           bad_block_count = ({4'd0, blocks} != expected_blocks);
 
   // Checks 5 and 6, the wrap of RADDR + LENGTH is finished after the key check
-  reg         bad_length;
+  reg            bad_length;
 
   always @(*) begin
     if (is_atomic) bad_length = (length != ATOMIC_LENGTH);
@@ -118,31 +120,29 @@ module mr_wqe_decode #(
   wire needs_key = (is_put && !inline_flag) || is_get;
   wire [4:0] key_right = is_put ? (5'd1 << MR_ACC_LOCAL_READ) : (5'd1 << MR_ACC_LOCAL_WRITE);
 
-  // Decoded fields travel beside the key check
-  localparam integer FIELDS_W = SLOT_W + 4 + 1 + 3 + 8 + 13 + 8;
-  localparam integer USER_W = FIELDS_W + 1 + 1 + 33 + 1;
-  localparam integer DEPTH = 8;
-  localparam integer DEPTH_W = 3;
+  // Decoded fields travel through the key check
+  localparam integer FIELDS_W = SLOT_W + 4 + 1 + 3 + 8 + 13;
+  localparam integer DELAY = MR_KEY_CHECK_LATENCY - 1;
+  localparam integer DEPTH = 4;
+  localparam integer DEPTH_W = 2;
   localparam [DEPTH_W:0] CREDITS = DEPTH[DEPTH_W:0];
 
   reg [DEPTH_W:0] in_flight_reg;
   wire in_ready = (in_flight_reg != CREDITS);
   wire load = s_wqe_valid && in_ready;
   wire [2:0] blocks_kept = blocks_in_range ? blocks[2:0] : 3'd1;
-
   wire [FIELDS_W-1:0] fields = {
-    s_wqe_slot, opcode, flags[MR_FLAG_FENCE], blocks_kept, dest, length[12:0], status
+    s_wqe_slot, opcode, flags[MR_FLAG_FENCE], blocks_kept, dest, length[12:0]
   };
-  wire [USER_W-1:0] check_user = {fields, wrap_applies, needs_key, raddr_end_low, raddr_high_ones};
 
   assign s_wqe_ready = in_ready;
 
-  wire              check_valid;
-  wire              check_pass;
-  wire [USER_W-1:0] check_user_out;
+  wire                check_valid;
+  wire                check_pass;
+  wire [FIELDS_W-1:0] check_fields;
 
   mr_key_check #(
-      .USER_W(USER_W)
+      .USER_W(FIELDS_W)
   ) u_key_check (
       .clk(clk),
       .rst(rst),
@@ -156,64 +156,82 @@ module mr_wqe_decode #(
       .s_addr(laddr),
       .s_length(length[12:0]),
       .s_right(key_right),
-      .s_user(check_user),
+      .s_user(fields),
       .m_valid(check_valid),
       .m_pass(check_pass),
-      .m_user(check_user_out)
+      .m_user(check_fields)
   );
 
-  // Finish check 5 and add check 10 in the specification's order
-  wire [FIELDS_W-1:0] done_fields;
-  wire done_wrap_applies;
-  wire done_needs_key;
-  wire [32:0] done_end_low;
-  wire done_high_ones;
+  // Finish check 5 beside the key check's first stage
+  reg [7:0] early_status_reg;
+  reg wrap_applies_reg;
+  reg needs_key_reg;
+  reg [32:0] raddr_end_low_reg;
+  reg raddr_high_ones_reg;
 
-  assign {done_fields, done_wrap_applies, done_needs_key, done_end_low, done_high_ones} =
-      check_user_out;
-
-  wire [7:0] early_status = done_fields[7:0];
-  wire raddr_wraps = done_high_ones && done_end_low[32] && (done_end_low[31:0] != 32'd0);
-  reg [7:0] final_status;
-
-  always @(*) begin
-    if (done_wrap_applies && raddr_wraps) final_status = MR_ST_BAD_LENGTH;
-    else if (early_status != MR_ST_OK) final_status = early_status;
-    else if (done_needs_key && !check_pass) final_status = MR_ST_BAD_LKEY;
-    else final_status = MR_ST_OK;
+  always @(posedge clk) begin
+    early_status_reg <= status;
+    wrap_applies_reg <= wrap_applies;
+    needs_key_reg <= needs_key;
+    raddr_end_low_reg <= raddr_end_low;
+    raddr_high_ones_reg <= raddr_high_ones;
   end
 
-  // Results wait in a FIFO that every accepted WQE has a place in
-  wire [FIELDS_W-1:0] result_data = {done_fields[FIELDS_W-1:8], final_status};
-  wire [FIELDS_W-1:0] out_data;
+  wire raddr_wraps = raddr_high_ones_reg && raddr_end_low_reg[32] &&
+      (raddr_end_low_reg[31:0] != 32'd0);
+  wire [7:0] unkeyed_status = (wrap_applies_reg && raddr_wraps) ? MR_ST_BAD_LENGTH :
+      early_status_reg;
+  wire key_applies = needs_key_reg && (unkeyed_status == MR_ST_OK);
+
+  // Delay the status to meet the key check's result
+  reg [8:0] side_delay_reg[0:DELAY-1];
+
+  always @(posedge clk) begin
+    side_delay_reg[0] <= {unkeyed_status, key_applies};
+    for (i = 1; i < DELAY; i = i + 1) side_delay_reg[i] <= side_delay_reg[i-1];
+  end
+
+  wire [7:0] side_status = side_delay_reg[DELAY-1][8:1];
+  wire side_key_applies = side_delay_reg[DELAY-1][0];
+  wire [7:0] final_status = (side_key_applies && !check_pass) ? MR_ST_BAD_LKEY : side_status;
+
+  // Results pass straight to the output while the FIFO is empty, and wait in
+  // it otherwise. Every accepted WQE has a place in it.
+  localparam integer RESULT_W = FIELDS_W + 8;
+
+  wire [RESULT_W-1:0] result_data = {check_fields, final_status};
+  wire [RESULT_W-1:0] held_data;
+  wire                held_valid;
+  wire                out_valid = held_valid || check_valid;
+  wire                out_fire = out_valid && m_dec_ready;
+  wire                hold = check_valid && (held_valid || !m_dec_ready);
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire                result_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                pop = m_dec_valid && m_dec_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
   mr_fifo #(
-      .WIDTH (FIELDS_W),
+      .WIDTH (RESULT_W),
       .DEPTH (DEPTH),
       .ADDR_W(DEPTH_W)
   ) u_results (
       .clk(clk),
       .rst(rst),
-      .s_valid(check_valid),
+      .s_valid(hold),
       .s_ready(result_ready),
       .s_data(result_data),
-      .m_valid(m_dec_valid),
+      .m_valid(held_valid),
       .m_ready(m_dec_ready),
-      .m_data(out_data),
+      .m_data(held_data),
       .count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   always @(posedge clk) begin
     if (rst) in_flight_reg <= {(DEPTH_W + 1) {1'b0}};
-    else if (load && !pop) in_flight_reg <= in_flight_reg + 1'b1;
-    else if (pop && !load) in_flight_reg <= in_flight_reg - 1'b1;
+    else if (load && !out_fire) in_flight_reg <= in_flight_reg + 1'b1;
+    else if (out_fire && !load) in_flight_reg <= in_flight_reg - 1'b1;
   end
 
   // Error pulses by status
@@ -232,8 +250,9 @@ module mr_wqe_decode #(
     end
   end
 
+  assign m_dec_valid = out_valid;
   assign {m_dec_slot, m_dec_opcode, m_dec_fence, m_dec_blocks, m_dec_dest, m_dec_length,
-          m_dec_status} = out_data;
+          m_dec_status} = held_valid ? held_data : result_data;
   assign cnt_wqe_error = error_pulse_reg;
   assign cnt_wqe_bad = bad_pulse_reg;
 

@@ -17,7 +17,7 @@ module mr_wqe_decode_chk #(
     input logic [7:0] m_dec_status,
     input logic cnt_wqe_error,
     input logic [8:0] cnt_wqe_bad,
-    input logic check_valid,
+    input logic result_push,
     input logic result_ready
 );
 
@@ -37,9 +37,9 @@ module mr_wqe_decode_chk #(
   a_dec_ready :
   assert property (@(posedge clk) disable iff (rst) !m_dec_valid |-> s_wqe_ready);
 
-  // Every WQE leaving the key check finds room in the result FIFO
+  // Every result that waits finds room in the FIFO
   a_dec_room :
-  assert property (@(posedge clk) disable iff (rst) check_valid |-> result_ready);
+  assert property (@(posedge clk) disable iff (rst) result_push |-> result_ready);
 
   // One status pulse a failing WQE, and the total follows them
   a_dec_bad_pulse :
@@ -73,6 +73,6 @@ bind mr_wqe_decode mr_wqe_decode_chk #(
     .m_dec_status(m_dec_status),
     .cnt_wqe_error(cnt_wqe_error),
     .cnt_wqe_bad(cnt_wqe_bad),
-    .check_valid(check_valid),
+    .result_push(hold),
     .result_ready(result_ready)
 );

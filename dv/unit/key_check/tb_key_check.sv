@@ -127,7 +127,7 @@ module tb_key_check;
   end
 
   // Present one access in the next cycle, judged against the table of that cycle
-  task automatic access (logic [15:0] key, logic [63:0] addr, int length, logic [4:0] right,
+  task automatic present(logic [15:0] key, logic [63:0] addr, int length, logic [4:0] right,
                          string what, int table_says = -1);
     bit pass;
     expect_t e;
@@ -172,50 +172,51 @@ module tb_key_check;
     @(posedge clk);
 
     // Window 0 covers 0x1000 to 0x10FF
-    access (16'h1230, 64'h1000, 256, LOCAL_READ, "exact fit", 1);
-    access (16'h1230, 64'h1000, 257, LOCAL_READ, "one past the end", 0);
-    access (16'h1230, 64'h1001, 256, LOCAL_READ, "shifted one up", 0);
-    access (16'h1230, 64'h0FFF, 1, LOCAL_READ, "one below the base", 0);
-    access (16'h1230, 64'h10FF, 1, LOCAL_WRITE, "last byte", 1);
-    access (16'h1230, 64'h1100, 1, LOCAL_WRITE, "first byte after", 0);
-    access (16'h1230, 64'h1080, 0, LOCAL_WRITE, "length 0 inside", 1);
-    access (16'h1231, 64'h1000, 1, LOCAL_READ, "tag of another window", 0);
-    access (16'h1220, 64'h1000, 1, LOCAL_READ, "wrong tag", 0);
-    access (16'h1230, 64'h1000, 1, 5'd0, "no right asked", 0);
+    present(16'h1230, 64'h1000, 256, LOCAL_READ, "exact fit", 1);
+    present(16'h1230, 64'h1000, 257, LOCAL_READ, "one past the end", 0);
+    present(16'h1230, 64'h1001, 256, LOCAL_READ, "shifted one up", 0);
+    present(16'h1230, 64'h0FFF, 1, LOCAL_READ, "one below the base", 0);
+    present(16'h1230, 64'h10FF, 1, LOCAL_WRITE, "last byte", 1);
+    present(16'h1230, 64'h1100, 1, LOCAL_WRITE, "first byte after", 0);
+    present(16'h1230, 64'h1080, 0, LOCAL_WRITE, "length 0 inside", 1);
+    present(16'h1231, 64'h1000, 1, LOCAL_READ, "tag of another window", 0);
+    present(16'h1220, 64'h1000, 1, LOCAL_READ, "wrong tag", 0);
+    present(16'h1230, 64'h1000, 1, 5'd0, "no right asked", 0);
 
     // Window 1 ends exactly at 2^64
-    access (16'h0011, 64'hFFFF_FFFF_FFFF_F000, 4096, LOCAL_READ, "fit to the top", 1);
-    access (16'h0011, TOP, 1, LOCAL_WRITE, "last byte of the space", 1);
-    access (16'h0011, TOP, 2, LOCAL_WRITE, "sum wraps by one", 0);
-    access (16'h0011, 64'hFFFF_FFFF_FFFF_FFF8, 4096, LOCAL_READ, "sum wraps far", 0);
-    access (16'h0011, 64'hFFFF_FFFF_FFFF_EFFF, 1, LOCAL_READ, "below the top window", 0);
-    access (16'h0011, 64'hFFFF_FFFF_FFFF_F000, 4096, REMOTE_READ, "right not granted", 0);
+    present(16'h0011, 64'hFFFF_FFFF_FFFF_F000, 4096, LOCAL_READ, "fit to the top", 1);
+    present(16'h0011, TOP, 1, LOCAL_WRITE, "last byte of the space", 1);
+    present(16'h0011, TOP, 2, LOCAL_WRITE, "sum wraps by one", 0);
+    present(16'h0011, 64'hFFFF_FFFF_FFFF_FFF8, 4096, LOCAL_READ, "sum wraps far", 0);
+    present(16'h0011, 64'hFFFF_FFFF_FFFF_EFFF, 1, LOCAL_READ, "below the top window", 0);
+    present(16'h0011, 64'hFFFF_FFFF_FFFF_F000, 4096, REMOTE_READ, "right not granted", 0);
+    present(16'h0011, 64'h0, 0, LOCAL_READ, "address 0, length 0, below the top window", 0);
 
     // Window 2 would end past 2^64, so it grants nothing
-    access (16'h0022, 64'hFFFF_FFFF_FFFF_F800, 1, LOCAL_READ, "window end wraps", 0);
-    access (16'h0022, 64'hFFFF_FFFF_FFFF_FF00, 16, LOCAL_READ, "inside a wrapping window", 0);
+    present(16'h0022, 64'hFFFF_FFFF_FFFF_F800, 1, LOCAL_READ, "window end wraps", 0);
+    present(16'h0022, 64'hFFFF_FFFF_FFFF_FF00, 16, LOCAL_READ, "inside a wrapping window", 0);
 
     // Window 3 has length 0
-    access (16'h0033, 64'h2000, 1, LOCAL_READ, "empty window", 0);
-    access (16'h0033, 64'h1FFF, 1, LOCAL_READ, "below an empty window", 0);
+    present(16'h0033, 64'h2000, 1, LOCAL_READ, "empty window", 0);
+    present(16'h0033, 64'h1FFF, 1, LOCAL_READ, "below an empty window", 0);
 
     // Window 4 spans 0 to 2^32 - 2
-    access (16'hFFF4, 64'hFFFF_F000, 4095, LOCAL_WRITE, "large window end", 1);
-    access (16'hFFF4, 64'hFFFF_F000, 4096, LOCAL_WRITE, "large window one over", 0);
-    access (16'hFFF4, 64'h1_0000_0000, 1, LOCAL_WRITE, "above 2^32", 0);
-    access (16'hFFF4, 64'h0, 4096, LOCAL_READ, "read not granted", 0);
+    present(16'hFFF4, 64'hFFFF_F000, 4095, LOCAL_WRITE, "large window end", 1);
+    present(16'hFFF4, 64'hFFFF_F000, 4096, LOCAL_WRITE, "large window one over", 0);
+    present(16'hFFF4, 64'h1_0000_0000, 1, LOCAL_WRITE, "above 2^32", 0);
+    present(16'hFFF4, 64'h0, 4096, LOCAL_READ, "read not granted", 0);
 
     // Invalid window, remote rights only
-    access (16'h0055, 64'h1000, 1, LOCAL_READ, "invalid window", 0);
-    access (16'h0066, 64'h1000, 8, REMOTE_ATOMIC, "remote atomic", 1);
-    access (16'h0066, 64'h1000, 8, LOCAL_READ, "local read on a remote window", 0);
+    present(16'h0055, 64'h1000, 1, LOCAL_READ, "invalid window", 0);
+    present(16'h0066, 64'h1000, 8, REMOTE_ATOMIC, "remote atomic", 1);
+    present(16'h0066, 64'h1000, 8, LOCAL_READ, "local read on a remote window", 0);
 
     // Window 7 spans the carry into the high word
-    access (16'h0077, 64'h0000_0001_FFFF_FF00, 4096, LOCAL_READ, "across the carry, too long", 0);
-    access (16'h0077, 64'h0000_0001_FFFF_FFF0, 256, LOCAL_READ, "across the carry", 1);
-    access (16'h0077, 64'h0000_0002_0000_00F0, 16, LOCAL_READ, "end of the carry window", 1);
-    access (16'h0077, 64'h0000_0002_0000_00F0, 17, LOCAL_READ, "one over the carry window", 0);
-    access (16'h0077, 64'h0000_0000_FFFF_FF00, 1, LOCAL_READ, "high word below", 0);
+    present(16'h0077, 64'h0000_0001_FFFF_FF00, 4096, LOCAL_READ, "across the carry, too long", 0);
+    present(16'h0077, 64'h0000_0001_FFFF_FFF0, 256, LOCAL_READ, "across the carry", 1);
+    present(16'h0077, 64'h0000_0002_0000_00F0, 16, LOCAL_READ, "end of the carry window", 1);
+    present(16'h0077, 64'h0000_0002_0000_00F0, 17, LOCAL_READ, "one over the carry window", 0);
+    present(16'h0077, 64'h0000_0000_FFFF_FF00, 1, LOCAL_READ, "high word below", 0);
     drain();
   endtask
 
@@ -226,9 +227,9 @@ module tb_key_check;
     @(posedge clk);
     fork
       begin
-        access (16'h0888, 64'h5000, 64, LOCAL_READ, "before the change", 1);
-        access (16'h0888, 64'h5000, 64, LOCAL_READ, "after the change", 0);
-        access (16'h0888, 64'h5800, 64, LOCAL_READ, "after the change, moved", 1);
+        present(16'h0888, 64'h5000, 64, LOCAL_READ, "before the change", 1);
+        present(16'h0888, 64'h5000, 64, LOCAL_READ, "after the change", 0);
+        present(16'h0888, 64'h5800, 64, LOCAL_READ, "after the change, moved", 1);
       end
       begin
         @(posedge clk);
@@ -284,7 +285,7 @@ module tb_key_check;
                    random_length());
       end
       if ($urandom_range(99) < valid_pct)
-        access ({tag[11:0], window[3:0]}, addr, length, 5'(1 << $urandom_range(4)), "random");
+        present({tag[11:0], window[3:0]}, addr, length, 5'(1 << $urandom_range(4)), "random");
       else @(posedge clk);
     end
     drain();
