@@ -17,6 +17,7 @@ package mr_host_pkg;
     int peer_epoch[NUM_PEERS];
     int sq_log2;
     int cq_log2;
+    key_window_t keys[NUM_KEYS];
 
     // Ring bookkeeping, free-running counts
     int sq_tail;
@@ -192,6 +193,20 @@ package mr_host_pkg;
       net.own_ip[node]   = node_ip(node);
       net.own_port[node] = 4791;
       net.own_mtu[node]  = node_mtu;
+      write_key(0, LOCAL_BASE, LOCAL_WINDOW_BYTES, LOCAL_KEY >> 4,
+                ACC_LOCAL_READ | ACC_LOCAL_WRITE);
+    endtask
+
+    // Program a key window, the access word with its valid bit last
+    task write_key(int window, bit [63:0] base, bit [31:0] length, int tag, int rights,
+                   bit valid = 1);
+      write_reg(REG_KEYS + 32 * window + 12, 0);
+      write_reg(REG_KEYS + 32 * window, base[31:0]);
+      write_reg(REG_KEYS + 32 * window + 4, base[63:32]);
+      write_reg(REG_KEYS + 32 * window + 8, length);
+      write_reg(REG_KEYS + 32 * window + 12,
+                (32'(valid) << 31) | (32'(rights & 'h1F) << 16) | 32'(tag & 'hFFF));
+      keys[window] = '{valid, tag & 'hFFF, rights & 'h1F, base, length};
     endtask
 
     task set_mtu(int value);
@@ -276,6 +291,7 @@ package mr_host_pkg;
       int up = (w.dest < NUM_PEERS) ? (peer_state[w.dest] == PEER_UP) : 0;
       w.node = node;
       w.predicted = validate_wqe(w, up, mtu, w.occupied);
+      if (w.predicted == ST_OK) w.predicted = lkey_status(w, keys);
       if (w.fence) epoch++;
       w.epoch = epoch;
       w.allowed.delete();

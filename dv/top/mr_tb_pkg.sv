@@ -65,6 +65,7 @@ package mr_tb_pkg;
   localparam int ST_BAD_DEST = 'h06;
   localparam int ST_DEST_NOT_UP = 'h07;
   localparam int ST_OVER_MTU = 'h08;
+  localparam int ST_BAD_LKEY = 'h09;
   localparam int ST_PEER_DOWN = 'h10;
   localparam int ST_RETRY_EXCEEDED = 'h11;
 
@@ -117,6 +118,16 @@ package mr_tb_pkg;
   localparam longint unsigned LOCAL_BASE = 64'h0000_0042_0000_0000;
   localparam longint unsigned TARGET_BASE = 64'h0000_0043_0000_0000;
   localparam longint unsigned TARGET_STRIDE = 64'h0000_0000_0100_0000;
+
+  // Key window 0 covers every engine's local buffers, and WQEs carry its key by default
+  localparam int NUM_KEYS = 16;
+  localparam int LOCAL_KEY = 16'h0020;
+  localparam longint unsigned LOCAL_WINDOW_BYTES = 64'h8000_0000;
+  localparam int ACC_LOCAL_READ = 'h01;
+  localparam int ACC_LOCAL_WRITE = 'h02;
+  localparam int ACC_REMOTE_READ = 'h04;
+  localparam int ACC_REMOTE_WRITE = 'h08;
+  localparam int ACC_REMOTE_ATOMIC = 'h10;
 
   typedef byte unsigned byte_list_t[$];
 
@@ -344,7 +355,7 @@ package mr_tb_pkg;
       this.node = node;
       blocks = 1;
       rkey = 16'h0010;
-      lkey = 16'h0020;
+      lkey = LOCAL_KEY;
     endfunction
 
     function string describe();
@@ -426,12 +437,35 @@ package mr_tb_pkg;
     if (w.opcode == OP_PUT || w.opcode == OP_GET) begin
       if (w.length < 1 || w.length > 4096 || (w.inline_data && w.length > 96)) return ST_BAD_LENGTH;
     end else if (w.length != 8) return ST_BAD_LENGTH;
+    if (65'(w.raddr) + 65'(w.length) > 65'h1_0000_0000_0000_0000) return ST_BAD_LENGTH;
     if ((w.opcode == OP_FADD || w.opcode == OP_CAS) && w.raddr[2:0] != 0) return ST_BAD_ALIGN;
     if (w.dest >= NUM_PEERS) return ST_BAD_DEST;
     if (!dest_up) return ST_DEST_NOT_UP;
     if (((w.opcode == OP_PUT || w.opcode == OP_GET) ? round16(w.length) : 16) > mtu)
       return ST_OVER_MTU;
     return ST_OK;
+  endfunction
+
+  // One window of the key table as software wrote it
+  typedef struct {
+    bit valid;
+    int tag;
+    int rights;
+    bit [63:0] base;
+    bit [31:0] length;
+  } key_window_t;
+
+  // Check 10: the local key of a PUT from memory or a GET, on sums that cannot wrap
+  function automatic int lkey_status(wqe w, key_window_t keys[NUM_KEYS]);
+    int window = w.lkey & 'hF;
+    key_window_t k = keys[window];
+    int right = (w.opcode == OP_PUT) ? ACC_LOCAL_READ : ACC_LOCAL_WRITE;
+    bit [64:0] access_end = 65'(w.laddr) + 65'(w.length);
+    bit [64:0] window_end = 65'(k.base) + 65'(k.length);
+    if (!(w.opcode == OP_GET || (w.opcode == OP_PUT && !w.inline_data))) return ST_OK;
+    if (!k.valid || k.tag != ((w.lkey >> 4) & 'hFFF) || (k.rights & right) == 0) return ST_BAD_LKEY;
+    if (w.laddr < k.base || window_end > 65'h1_0000_0000_0000_0000) return ST_BAD_LKEY;
+    return (access_end <= window_end) ? ST_OK : ST_BAD_LKEY;
   endfunction
 
   //--------------------------------------------------------------------------

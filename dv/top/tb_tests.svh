@@ -147,7 +147,7 @@ function automatic int count_wqe_errors(int node);
   int count = 0;
   foreach (hosts[node].posted[i]) begin
     wqe w = hosts[node].posted[i];
-    if (w.done ? (w.status_seen >= ST_BAD_OPCODE && w.status_seen <= ST_OVER_MTU) : w.predicted != ST_OK)
+    if (w.done ? (w.status_seen >= ST_BAD_OPCODE && w.status_seen <= ST_BAD_LKEY) : w.predicted != ST_OK)
       count++;
   end
   return count + wqe_errors[node];
@@ -1038,6 +1038,8 @@ endtask
 
 `include "tb_reopen_tests.svh"
 
+`include "tb_key_tests.svh"
+
 task automatic run_test(string name);
   case (name)
     "put_get": test_put_get();
@@ -1096,6 +1098,7 @@ task automatic run_test(string name);
     "retx_limit": test_retx_limit();
     "retx_wrap_psn": test_retx_wrap_psn();
     "rate_loss": test_rate_loss();
+    "bad_lkey": test_bad_lkey();
     default: begin
       bit found;
       run_review_test(name, found);
