@@ -64,11 +64,31 @@ take in the cycle they are high.
 Register file (``mr_regs``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Decodes the AXI4-Lite port, holds the configuration, the peer table, the key
-table and the counters. ``sq_ring_reset`` and ``cq_ring_reset`` pulse for one
-cycle on a write of SQ_SIZE and CQ_SIZE. ``cnt_inc`` has one bit per counter
-and each bit adds one in that cycle. ``irq_event`` from commit sets
-IRQ_STATUS[0].
+Decodes the AXI4-Lite port and holds the configuration. The counters, the
+key table and the peer table are blocks of their own, each written from the
+applied write and read through the shared two-stage read channel:
+
+=====================  ========================================================
+Block                  Holds
+=====================  ========================================================
+``mr_reg_counters``    50 saturating event counters and six 64-bit byte
+                       counters
+``mr_reg_keys``        the 16 key windows, exported whole on ``key_*``
+``mr_reg_peers``       peer states, pending requests, their scan, and the two
+                       copies of the peer MAC and IP RAM
+=====================  ========================================================
+
+``sq_ring_reset`` and ``cq_ring_reset`` pulse for one cycle on a write of
+SQ_SIZE and CQ_SIZE. ``cnt_inc`` has one bit per counter index, and each bit
+of an event counter adds one in that cycle. ``cnt_bytes`` adds up to 8,191
+bytes a cycle to each byte counter. A byte counter adds into its low word and
+carries into the high word a cycle later, so a read of the low word captures
+the high word with that carry added, and the pair read is always one value.
+``irq_event`` from commit sets IRQ_STATUS[0].
+
+A key word is written in the cycle that ``bvalid`` rises, so a WQE that the
+decoder takes in the cycle of the B handshake or later is checked against
+it, two cycles ahead of the specification's limit.
 
 Peer state changes are reported as one-cycle pulses: ``peer_open_*`` when a
 peer enters UP (units clear their per-peer state for it: PSNs, windows,
@@ -108,10 +128,33 @@ request, in request order. Port 1 has priority when both want the same bank.
 Decoder (``mr_wqe_decode``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Applies the validation of doc/interface.rst in a short pipeline, one WQE a
-cycle. ``m_dec_blocks`` is the number of blocks the WQE occupies, as the
-fetcher took it. ``m_dec_status`` is OK or the first failing check.
-``cnt_wqe_error`` pulses once per failing WQE.
+Applies the validation of doc/interface.rst, one WQE a cycle. Checks 1 to 9
+are decided as the header is taken, except the wrap of RADDR + LENGTH, whose
+carry is added in the next cycle. Check 10 runs in ``mr_key_check``, which
+samples the key table as the header is taken and gives its verdict
+``MR_KEY_CHECK_LATENCY`` (2) cycles later, with no backpressure:
+
+=====  ==============================================================
+Stage  Key check step
+=====  ==============================================================
+1      select the window by LKEY[3:0], compare tag and rights, and
+       take LADDR − base (low word), length − LENGTH and base + length
+       (low word)
+2      the high words of LADDR and base are equal, or one apart when
+       the low word borrowed, the offset is at most length − LENGTH,
+       and the window does not end past 2\ :sup:`64`
+=====  ==============================================================
+
+The decoded WQE and its status go straight to ``m_dec_*`` when the result
+FIFO (four entries) is empty, and wait in it otherwise. A header is taken
+only while fewer than four WQEs are accepted and not yet handed on, so the
+key check never meets a full FIFO. ``m_dec_blocks`` is the number of blocks
+the WQE occupies, as the fetcher took it. ``m_dec_status`` is OK or the
+first failing check. ``cnt_wqe_error`` pulses once per failing WQE, and
+``cnt_wqe_bad`` has one bit per status, BAD_OPCODE to BAD_LKEY, for
+counters 32 to 40.
+
+The responder will reuse ``mr_key_check`` for the record key checks.
 
 Issue window (``mr_issue_window``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -676,16 +719,16 @@ Cycle  Step
 0      the register file takes SQ_TAIL, and the fetcher sees it at once
 4      the fetcher issues the ring read
 120    the last ring beat returns and is written to the WQE image
-132    the payload read is issued
-248    the last payload beat returns
-254    the first TX beat (the header) is sent
+133    the payload read is issued
+249    the last payload beat returns
+255    the first TX beat (the header) is sent
 =====  ================================================================
 
-Between cycles 120 and 132, the header passes the fetcher's queue (bypassed
-while empty), the one-stage decoder and the issue window, the queue marks the
+Between cycles 120 and 133, the header passes the fetcher's queue (bypassed
+while empty), the decoder with its two-stage key check and the issue window, the queue marks the
 peer non-empty from its append FIFO, the scheduler picks the peer, formation
 pops the slot, the WQE image is read in two cycles and the payload read is
-issued from the image data. Between cycles 248 and 254 the data is realigned
+issued from the image data. Between cycles 249 and 255 the data is realigned
 into the payload buffer, the frame is offered, its first row is read from
 the buffer in one cycle, and the TX arbiter builds the header with its
 checksum.

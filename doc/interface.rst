@@ -262,10 +262,13 @@ Index  Name                  Counts
 60–61  RX_ACK_BYTES          bytes of ACK and NAK frames accepted (64 bits)
 =====  ====================  ======================================================
 
-In this release the register file has counters 0 to 31 only. Counters 17,
-18, 19, 30 and 31 stay at zero, because the record key checks, NAKs, the
-second port and the split of RX_BAD_ACK are not built yet, and indexes 32 to
-63 read as zero.
+In this release the register file has all 64 indexes, but only counters 0
+to 16, 20 to 29, 32 to 40 and 43 count. Counters 17, 18, 19, 30, 31, 41, 42
+and 44 to 61 stay at zero, because the record key checks, NAKs, the second
+port, the split of RX_BAD_ACK and of RETRANSMITS, the throttle counts, the
+counts by frame type and the byte counts are not reported to the register
+file yet. RETRY_LIMIT counts every destination that the hardware takes DOWN,
+which only the retry limit does while NAKs are not built.
 
 Frame bytes are counted as they cross the stream port, from the destination
 MAC address to the last payload byte. A frame is counted as sent when the MAC
@@ -354,9 +357,10 @@ An access of LENGTH bytes at address A with key K passes the key check when
 window K[3:0] is valid, its tag equals K[15:4], A is at least the base,
 A + LENGTH is at most base + length (both sums taken without wrapping past
 2\ :sup:`64`, so a sum that would wrap fails) and the window grants the
-access's right. The decoder checks local keys (see Validation), and the
-responder checks the remote key of every record of a new REQ frame (see
-Protection).
+access's right. A sum of exactly 2\ :sup:`64` does not wrap, so a window or
+an access may end at the last byte of the address space. The decoder checks
+local keys (see Validation), and the responder checks the remote key of
+every record of a new REQ frame (see Protection).
 
 Each word of an entry takes effect on its own, from the second cycle after
 the write's B response, and a check that has passed is never repeated. So
