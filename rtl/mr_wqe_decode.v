@@ -48,37 +48,35 @@ module mr_wqe_decode #(
   localparam [15:0] ATOMIC_LENGTH = 16'd8;
   localparam [12:0] ATOMIC_PADDED = 13'd16;
 
-  integer        i;
-
   // Header fields
-  wire    [ 3:0] opcode = s_wqe_header[MR_WQE_OPCODE_LSB+:4];
-  wire    [ 3:0] opcode_rsvd = s_wqe_header[MR_WQE_OPRSVD_LSB+:4];
-  wire    [ 7:0] flags = s_wqe_header[MR_WQE_FLAGS_LSB+:8];
-  wire    [ 7:0] blocks = s_wqe_header[MR_WQE_BLOCKS_LSB+:8];
-  wire    [ 7:0] dest = s_wqe_header[MR_WQE_DEST_LSB+:8];
-  wire    [15:0] length = s_wqe_header[MR_WQE_LENGTH_LSB+:16];
-  wire    [63:0] raddr = s_wqe_header[MR_WQE_RADDR_LSB+:64];
-  wire    [63:0] laddr = s_wqe_header[MR_WQE_LADDR_LSB+:64];
-  wire    [15:0] lkey = s_wqe_header[MR_WQE_LKEY_LSB+:16];
-  wire           inline_flag = flags[MR_FLAG_INLINE];
+  wire [ 3:0] opcode = s_wqe_header[MR_WQE_OPCODE_LSB+:4];
+  wire [ 3:0] opcode_rsvd = s_wqe_header[MR_WQE_OPRSVD_LSB+:4];
+  wire [ 7:0] flags = s_wqe_header[MR_WQE_FLAGS_LSB+:8];
+  wire [ 7:0] blocks = s_wqe_header[MR_WQE_BLOCKS_LSB+:8];
+  wire [ 7:0] dest = s_wqe_header[MR_WQE_DEST_LSB+:8];
+  wire [15:0] length = s_wqe_header[MR_WQE_LENGTH_LSB+:16];
+  wire [63:0] raddr = s_wqe_header[MR_WQE_RADDR_LSB+:64];
+  wire [63:0] laddr = s_wqe_header[MR_WQE_LADDR_LSB+:64];
+  wire [15:0] lkey = s_wqe_header[MR_WQE_LKEY_LSB+:16];
+  wire        inline_flag = flags[MR_FLAG_INLINE];
 
   // Opcode classes
-  wire           is_nop = (opcode == MR_OP_NOP);
-  wire           is_put = (opcode == MR_OP_PUT);
-  wire           is_get = (opcode == MR_OP_GET);
-  wire           is_atomic = (opcode == MR_OP_FADD) || (opcode == MR_OP_CAS);
-  wire           is_inline_put = is_put && inline_flag;
+  wire        is_nop = (opcode == MR_OP_NOP);
+  wire        is_put = (opcode == MR_OP_PUT);
+  wire        is_get = (opcode == MR_OP_GET);
+  wire        is_atomic = (opcode == MR_OP_FADD) || (opcode == MR_OP_CAS);
+  wire        is_inline_put = is_put && inline_flag;
 
   // Checks 1 to 4
-  wire           bad_opcode = (opcode > MR_OP_CAS) || (opcode_rsvd != 4'd0);
-  wire           bad_flags = ((flags & MR_FLAG_RSVD_MASK) != 8'd0) || (inline_flag && !is_put);
-  wire           blocks_in_range = (blocks >= 8'd1) && (blocks <= 8'd4);
-  wire    [11:0] inline_data_blocks = {1'b0, length[15:5]} + {11'd0, (length[4:0] != 5'd0)};
-  wire    [11:0] expected_blocks = is_inline_put ? inline_data_blocks + 12'd1 : 12'd1;
-  wire           bad_block_count = ({4'd0, blocks} != expected_blocks);
+  wire        bad_opcode = (opcode > MR_OP_CAS) || (opcode_rsvd != 4'd0);
+  wire        bad_flags = ((flags & MR_FLAG_RSVD_MASK) != 8'd0) || (inline_flag && !is_put);
+  wire        blocks_in_range = (blocks >= 8'd1) && (blocks <= 8'd4);
+  wire [11:0] inline_data_blocks = {1'b0, length[15:5]} + {11'd0, (length[4:0] != 5'd0)};
+  wire [11:0] expected_blocks = is_inline_put ? inline_data_blocks + 12'd1 : 12'd1;
+  wire        bad_block_count = ({4'd0, blocks} != expected_blocks);
 
-  // Checks 5 and 6, the wrap of RADDR + LENGTH is finished after the key check
-  reg            bad_length;
+  // Checks 5 and 6, the wrap of RADDR + LENGTH finishes a cycle later
+  reg         bad_length;
 
   always @(*) begin
     if (is_atomic) bad_length = (length != ATOMIC_LENGTH);
@@ -114,9 +112,11 @@ module mr_wqe_decode #(
     else status = MR_ST_OK;
   end
 
-  // Check 10 applies to PUTs from memory and GETs that pass every other check
+  // The wrap counts only after checks 1 to 4 and the length pass
   wire blocks_ok = blocks_in_range && !bad_block_count;
   wire wrap_applies = !bad_opcode && !bad_flags && blocks_ok && !is_nop && !bad_length;
+
+  // Check 10 applies to PUTs from memory and GETs that pass every other check
   wire needs_key = (is_put && !inline_flag) || is_get;
   wire [4:0] key_right = is_put ? (5'd1 << MR_ACC_LOCAL_READ) : (5'd1 << MR_ACC_LOCAL_WRITE);
 
@@ -184,6 +184,7 @@ module mr_wqe_decode #(
   wire key_applies = needs_key_reg && (unkeyed_status == MR_ST_OK);
 
   // Delay the status to meet the key check's result
+  integer i;
   reg [8:0] side_delay_reg[0:DELAY-1];
 
   always @(posedge clk) begin
