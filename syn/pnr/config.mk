@@ -56,7 +56,7 @@ endif
 
 # Units whose port count sets the die: pins one track apart, and a die large
 # enough to take them all
-MR_PORT_BOUND_UNITS := mr_axi_port
+MR_PORT_BOUND_UNITS := mr_axi_port mr_wqe_decode
 ifneq ($(filter $(DESIGN_NAME),$(MR_PORT_BOUND_UNITS)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION = 12
