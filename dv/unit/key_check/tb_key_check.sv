@@ -126,41 +126,107 @@ module tb_key_check;
     end
   end
 
-  // Present one access in the next cycle, judged against the table of that cycle
+  // Stimulus: an access, and optionally a window written as it is presented
+  typedef struct {
+    logic [15:0] key;
+    logic [63:0] addr;
+    int length;
+    logic [4:0] right;
+    string what;
+    int table_says;
+    bit change;
+    int change_window;
+    bit change_valid;
+    int change_tag;
+    logic [4:0] change_rights;
+    logic [63:0] change_base;
+    logic [31:0] change_length;
+  } stim_t;
+  stim_t stim_q[$];
+  int valid_pct = 100;
+  string presented_what;
+  int presented_says;
+
+  // Driver: the model judges an access at the clock edge where the DUT takes
+  // it, against the table of that edge
+  always @(posedge clk) begin
+    expect_t e;
+    stim_t   t;
+    if (rst) begin
+      s_valid <= 1'b0;
+    end else begin
+      if (s_valid) begin
+        e.pass = model(s_key, s_addr, int'(s_length), s_right);
+        if (presented_says >= 0) begin
+          checks++;
+          if (e.pass != presented_says[0])
+            fail($sformatf(
+                 "%s: model gives %0d, the rule says %0d", presented_what, e.pass, presented_says));
+        end
+        e.in_cycle = cycle;
+        e.user = s_user;
+        e.what = presented_what;
+        expect_q.push_back(e);
+      end
+      if (stim_q.size() > 0 && $urandom_range(99) < valid_pct) begin
+        t = stim_q.pop_front();
+        if (t.change) begin
+          key_valid[t.change_window] <= t.change_valid;
+          key_tag[12*t.change_window+:12] <= 12'(t.change_tag);
+          key_rights[5*t.change_window+:5] <= t.change_rights;
+          key_base[64*t.change_window+:64] <= t.change_base;
+          key_length[32*t.change_window+:32] <= t.change_length;
+        end
+        s_valid <= 1'b1;
+        s_key <= t.key;
+        s_addr <= t.addr;
+        s_length <= 13'(t.length);
+        s_right <= t.right;
+        s_user <= USER_W'(user_next);
+        user_next <= user_next + 1;
+        presented_what <= t.what;
+        presented_says <= t.table_says;
+      end else begin
+        s_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Queue one access, with the verdict the rule gives when known
   task automatic present(logic [15:0] key, logic [63:0] addr, int length, logic [4:0] right,
                          string what, int table_says = -1);
-    bit pass;
-    expect_t e;
-    s_valid <= 1'b1;
-    s_key <= key;
-    s_addr <= addr;
-    s_length <= 13'(length);
-    s_right <= right;
-    s_user <= USER_W'(user_next);
-    @(posedge clk);
-    pass = model(key, addr, length, right);
-    if (table_says >= 0) begin
-      checks++;
-      if (pass != table_says[0])
-        fail($sformatf("%s: model gives %0d, the rule says %0d", what, pass, table_says));
-    end
-    e.in_cycle = cycle;
-    e.pass = pass;
-    e.user = USER_W'(user_next);
-    e.what = what;
-    expect_q.push_back(e);
-    user_next++;
-    s_valid <= 1'b0;
+    stim_t t;
+    t.key = key;
+    t.addr = addr;
+    t.length = length;
+    t.right = right;
+    t.what = what;
+    t.table_says = table_says;
+    t.change = 0;
+    stim_q.push_back(t);
+  endtask
+
+  // Queue a window write that lands with the last access queued
+  task automatic change_with_last(int window, bit valid, int tag, logic [4:0] rights,
+                                  logic [63:0] base, logic [31:0] length);
+    stim_q[$].change = 1;
+    stim_q[$].change_window = window;
+    stim_q[$].change_valid = valid;
+    stim_q[$].change_tag = tag;
+    stim_q[$].change_rights = rights;
+    stim_q[$].change_base = base;
+    stim_q[$].change_length = length;
   endtask
 
   task automatic drain();
-    while (expect_q.size() > 0) @(posedge clk);
+    while (stim_q.size() > 0 || s_valid || expect_q.size() > 0) @(posedge clk);
     repeat (2) @(posedge clk);
   endtask
 
   // Directed edges, expected verdicts written from the key table rule
   task automatic directed();
     $display("directed: windows at the edges");
+    valid_pct = 100;
     set_window(0, 1, 12'h123, 5'h1F, 64'h1000, 32'h100);
     set_window(1, 1, 12'h001, LOCAL_READ | LOCAL_WRITE, 64'hFFFF_FFFF_FFFF_F000, 32'h1000);
     set_window(2, 1, 12'h002, LOCAL_READ, 64'hFFFF_FFFF_FFFF_F800, 32'h1000);
@@ -224,18 +290,12 @@ module tb_key_check;
   task automatic table_change();
     $display("directed: a window changes between two accesses");
     set_window(8, 1, 12'h088, LOCAL_READ, 64'h5000, 32'h1000);
-    @(posedge clk);
-    fork
-      begin
-        present(16'h0888, 64'h5000, 64, LOCAL_READ, "before the change", 1);
-        present(16'h0888, 64'h5000, 64, LOCAL_READ, "after the change", 0);
-        present(16'h0888, 64'h5800, 64, LOCAL_READ, "after the change, moved", 1);
-      end
-      begin
-        @(posedge clk);
-        set_window(8, 1, 12'h088, LOCAL_READ, 64'h5800, 32'h1000);
-      end
-    join
+    repeat (2) @(posedge clk);
+    valid_pct = 100;
+    present(16'h0888, 64'h5000, 64, LOCAL_READ, "before the change", 1);
+    present(16'h0888, 64'h5000, 64, LOCAL_READ, "after the change", 0);
+    change_with_last(8, 1, 12'h088, LOCAL_READ, 64'h5800, 32'h1000);
+    present(16'h0888, 64'h5800, 64, LOCAL_READ, "after the change, moved", 1);
     drain();
   endtask
 
@@ -262,31 +322,42 @@ module tb_key_check;
   endtask
 
   // Random accesses near the edges of the windows, one a cycle at full rate
-  task automatic random_phase(int count, int valid_pct, int change_pct);
+  task automatic random_phase(int count, int phase_valid_pct, int change_pct);
+    logic [63:0] shadow_base[16];
+    logic [31:0] shadow_length[16];
+    int shadow_tag[16];
     $display("random: %0d accesses, %0d%% valid cycles, table changes in %0d%% of cycles", count,
-             valid_pct, change_pct);
+             phase_valid_pct, change_pct);
     randomize_table();
     @(posedge clk);
+    for (int w = 0; w < 16; w++) begin
+      shadow_base[w] = key_base[64*w+:64];
+      shadow_length[w] = key_length[32*w+:32];
+      shadow_tag[w] = key_tag[12*w+:12];
+    end
+    valid_pct = phase_valid_pct;
     for (int i = 0; i < count; i++) begin
       int window = $urandom_range(15);
-      int tag = (($urandom_range(99) < 85) ? key_tag[12*window+:12] : $urandom_range(3));
-      logic [63:0] base = key_base[64*window+:64];
-      logic [31:0] size = key_length[32*window+:32];
+      int tag = ($urandom_range(99) < 85) ? shadow_tag[window] : $urandom_range(3);
       int length = ($urandom_range(99) < 5) ? 0 : $urandom_range(4096, 1);
-      logic [63:0] addr;
       int pick = $urandom_range(99);
-      if (pick < 30) addr = base + 64'($urandom_range(16)) - 64'd8;
-      else if (pick < 60) addr = base + 64'(size) - 64'(length) + 64'($urandom_range(16)) - 64'd8;
-      else if (pick < 80) addr = base + 64'($urandom_range(65535));
+      logic [63:0] addr;
+      if (pick < 30) addr = shadow_base[window] + 64'($urandom_range(16)) - 64'd8;
+      else if (pick < 60)
+        addr = shadow_base[window] + 64'(shadow_length[window]) - 64'(length) + 64'($urandom_range(
+            16
+        )) - 64'd8;
+      else if (pick < 80) addr = shadow_base[window] + 64'($urandom_range(65535));
       else addr = {$urandom, $urandom};
+      present({tag[11:0], window[3:0]}, addr, length, 5'(1 << $urandom_range(4)), "random");
       if ($urandom_range(99) < change_pct) begin
         int changed = $urandom_range(15);
-        set_window(changed, $urandom_range(99) < 85, $urandom_range(3), 5'($urandom), random_base(),
-                   random_length());
+        shadow_base[changed] = random_base();
+        shadow_length[changed] = random_length();
+        shadow_tag[changed] = $urandom_range(3);
+        change_with_last(changed, $urandom_range(99) < 85, shadow_tag[changed], 5'($urandom),
+                         shadow_base[changed], shadow_length[changed]);
       end
-      if ($urandom_range(99) < valid_pct)
-        present({tag[11:0], window[3:0]}, addr, length, 5'(1 << $urandom_range(4)), "random");
-      else @(posedge clk);
     end
     drain();
   endtask
