@@ -108,7 +108,8 @@ module mr_engine #(
   wire [           15:0] cq_tail;
   wire                   engine_idle;
   wire                   irq_event;
-  wire [           31:0] cnt_inc;
+  wire [           63:0] cnt_inc;
+  wire [       6*13-1:0] cnt_bytes;
 
   // Peer table
   wire [  NUM_PEERS-1:0] peer_up;
@@ -125,7 +126,7 @@ module mr_engine #(
   wire [           47:0] peer_addr_mac;
   wire [           31:0] peer_addr_ip;
 
-  // Key table, read by the checks of a later release
+  // Key table
   wire [         16-1:0] key_valid;
   wire [      16*12-1:0] key_tag;
   wire [       16*5-1:0] key_rights;
@@ -186,6 +187,7 @@ module mr_engine #(
       .irq_event(irq_event),
       .irq(irq),
       .cnt_inc(cnt_inc),
+      .cnt_bytes(cnt_bytes),
       .peer_up(peer_up),
       .peer_state(peer_state),
       .peer_epoch(peer_epoch),
@@ -273,6 +275,7 @@ module mr_engine #(
   wire [      12:0] dec_length;
   wire [       7:0] dec_status;
   wire              dec_cnt_error;
+  wire [       8:0] dec_cnt_bad;
 
   mr_wqe_decode #(
       .NUM_PEERS(NUM_PEERS),
@@ -282,6 +285,11 @@ module mr_engine #(
       .rst(rst),
       .cfg_mtu(cfg_mtu),
       .peer_up(peer_up),
+      .key_valid(key_valid),
+      .key_tag(key_tag),
+      .key_rights(key_rights),
+      .key_base(key_base),
+      .key_length(key_length),
       .s_wqe_valid(wqe_valid),
       .s_wqe_ready(wqe_ready),
       .s_wqe_slot(wqe_slot),
@@ -295,7 +303,8 @@ module mr_engine #(
       .m_dec_dest(dec_dest),
       .m_dec_length(dec_length),
       .m_dec_status(dec_status),
-      .cnt_wqe_error(dec_cnt_error)
+      .cnt_wqe_error(dec_cnt_error),
+      .cnt_wqe_bad(dec_cnt_bad)
   );
 
   // Issue window
@@ -596,12 +605,16 @@ module mr_engine #(
   // Engine idle and counters
   assign engine_idle = fetch_idle && window_idle && commit_idle && (&lane_idle);
 
-  reg [31:0] cnt_all;
+  reg [63:0] cnt_all;
   always @(*) begin
-    cnt_all = lane_cnt_inc[31:0];
+    cnt_all = {32'd0, lane_cnt_inc[31:0]};
     cnt_all[MR_CNT_WQE_ERRORS] = dec_cnt_error;
     cnt_all[MR_CNT_CQ_FULL_STALLS] = cq_full_stall;
+    cnt_all[MR_CNT_WQE_BAD_OPCODE+:9] = dec_cnt_bad;
   end
-  assign cnt_inc = cnt_all;
+  assign cnt_inc   = cnt_all;
+
+  // No unit reports frame bytes yet
+  assign cnt_bytes = {6 * 13{1'b0}};
 
 endmodule
