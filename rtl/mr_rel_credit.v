@@ -72,7 +72,7 @@ module mr_rel_credit #(
       if (open_onehot[p]) begin
         window_next[p] = max_reg;
       end else if (throttle_onehot[p]) begin
-        window_next[p] = window_half[p];
+        if (quiet_reg[p]) window_next[p] = window_half[p];
       end else if (tick_reg && quiet_reg[p] && (window_reg[p] < max_reg)) begin
         window_next[p] = window_reg[p] + 1'b1;
       end
@@ -88,13 +88,15 @@ module mr_rel_credit #(
     end
   end
 
-  // A throttle stops its peer's growth at the next tick. One in a tick cycle halves the
-  // window at that tick and leaves the next period quiet.
+  // Only the first throttle of a period halves, and it stops its peer's growth at the next
+  // tick. One in a tick cycle counts in the period that the tick ends, and an open starts a
+  // new period for its peer.
   always @(posedge clk) begin
     if (rst || tick_reg) begin
       quiet_reg <= {NUM_PEERS{1'b1}};
     end else begin
       quiet_reg <= quiet_reg & ~throttle_onehot;
+      if (peer_open_valid) quiet_reg[peer_open_index] <= 1'b1;
     end
   end
 

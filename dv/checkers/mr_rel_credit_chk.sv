@@ -37,6 +37,7 @@ module mr_rel_credit_chk #(
   logic [NUM_PEERS-1:0] throttle_hit;
   logic [NUM_PEERS-1:0][8:0] window;
   logic [NUM_PEERS-1:0][8:0] half;
+  logic [NUM_PEERS-1:0][8:0] held;
 
   always_comb begin
     for (int p = 0; p < NUM_PEERS; p++) begin
@@ -44,6 +45,7 @@ module mr_rel_credit_chk #(
       throttle_hit[p] = throttle_valid && (throttle_peer == p);
       window[p] = credit_window[9*p+:9];
       half[p] = (window[p] >> 1) == 9'd0 ? 9'd1 : (window[p] >> 1);
+      held[p] = (tick_reg && window[p] > max_reg) ? max_reg : window[p];
     end
   end
 
@@ -55,9 +57,18 @@ module mr_rel_credit_chk #(
     a_open_sets :
     assert property (open_hit[p] |=> window[p] == $past(max_reg));
     a_throttle_halves :
-    assert property (throttle_hit[p] && !open_hit[p] |=> window[p] <= $past(
+    assert property (throttle_hit[p] && !open_hit[p] && quiet_reg[p] |=> window[p] <= $past(
         half[p]
     ) && window[p] >= 9'd1);
+    // Later throttles of the same period leave the window alone
+    a_throttle_once :
+    assert property (throttle_hit[p] && !open_hit[p] && !quiet_reg[p] |=> window[p] == $past(
+        held[p]
+    ));
+    a_throttle_ends_quiet :
+    assert property (throttle_hit[p] && !open_hit[p] && !tick_reg |=> !quiet_reg[p]);
+    a_open_starts_quiet :
+    assert property (open_hit[p] |=> quiet_reg[p]);
     a_grow_at_tick :
     assert property (!open_hit[p] && !throttle_hit[p] && !(tick_reg && quiet_reg[p]) |=>
         window[p] <= $past(

@@ -189,6 +189,7 @@ module tb_reliability;
   logic [23:0] m_next[NUM_PEERS];
   logic [23:0] m_sent[NUM_PEERS];
   int m_window[NUM_PEERS];
+  bit m_throttled[NUM_PEERS];
   logic [23:0] m_base[NUM_PEERS];
   int m_state[NUM_PEERS][256];
   logic m_resp[NUM_PEERS][256];
@@ -524,7 +525,9 @@ module tb_reliability;
     s_ack_throttle = throttle;
     @(posedge clk);
     while (!s_ack_ready) @(posedge clk);
-    if (throttle) m_window[peer] = (m_window[peer] > 1) ? m_window[peer] / 2 : 1;
+    if (throttle && !m_throttled[peer])
+      m_window[peer] = (m_window[peer] > 1) ? m_window[peer] / 2 : 1;
+    if (throttle) m_throttled[peer] = 1;
     if (d > n) begin
       exp_bad_ack++;
     end else begin
@@ -641,6 +644,7 @@ module tb_reliability;
     m_base[peer] = OPEN_PSN;
     m_sent[peer] = OPEN_PSN;
     m_window[peer] = (cfg_credit_max == 0) ? 1 : (cfg_credit_max > 256) ? 256 : cfg_credit_max;
+    m_throttled[peer] = 0;
     for (int i = 0; i < 256; i++) m_state[peer][i] = 0;
     @(posedge clk);
   endtask
@@ -989,7 +993,7 @@ module tb_reliability;
     $display("tb_reliability: credit window");
     drain_peer(p);
     cfg_credit_max = 9'd16;
-    cfg_credit_period = 16'd60000;
+    cfg_credit_period = 16'd0;
     peer_open(p);
     release_slots();
     for (int k = 0; k < 16; k++) begin
@@ -1000,7 +1004,7 @@ module tb_reliability;
     @(negedge clk);
     check(!rel_window_open[p], "window of 16 closed with 16 frames");
 
-    // THROTTLE halves the window
+    // THROTTLE halves the window once, because no tick ends the period
     send_ack(p, m_base[p], 64'd0, 1);
     check(m_window[p] == 8, "model window halved");
     send_ack(p, m_base[p] + 9, 64'd0);
@@ -1009,13 +1013,28 @@ module tb_reliability;
     send_ack(p, m_base[p], 64'd0, 1);
     send_ack(p, m_base[p], 64'd0, 1);
     @(negedge clk);
-    check(!rel_window_open[p], "window of 2 closed with 7 frames");
-    send_ack(p, m_next[p] - 1, 64'd0);
-    @(negedge clk);
-    check(rel_window_open[p], "window of 2 open with 1 frame");
+    check(m_window[p] == 8, "model window halved once");
+    check(rel_window_open[p], "window of 8 open with 7 frames after two more THROTTLEs");
     send_frame(p, 1, 0, 0);
     @(negedge clk);
-    check(!rel_window_open[p], "window of 2 closed with 2 frames");
+    check(!rel_window_open[p], "window of 8 closed with 8 frames");
+    compare_all("credit halving once");
+
+    // A THROTTLE in every period halves it down to 1
+    cfg_credit_period = 16'd40;
+    for (int k = 0; k < 24; k++) begin
+      issue_ack(p, m_base[p], 64'd0, 1);
+      repeat (10) @(posedge clk);
+    end
+    cfg_credit_period = 16'd0;
+    settle();
+    m_window[p] = 1;
+    send_ack(p, m_next[p], 64'd0);
+    @(negedge clk);
+    check(rel_window_open[p], "window of 1 open with no frame");
+    send_frame(p, 1, 0, 0);
+    @(negedge clk);
+    check(!rel_window_open[p], "window of 1 closed with 1 frame");
     compare_all("credit halving");
 
     // Ticks without THROTTLE grow it back to CREDIT_MAX

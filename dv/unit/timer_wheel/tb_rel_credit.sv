@@ -54,6 +54,7 @@ module tb_rel_credit;
   int errors = 0;
   int grown = 0;
   int halved = 0;
+  int ignored = 0;
   int clamped = 0;
   int floored = 0;
 
@@ -75,6 +76,8 @@ module tb_rel_credit;
         if (open_hit) begin
           model_window[p] = limit;
           known[p] = 1'b1;
+        end else if (throttle_hit && !quiet[p]) begin
+          ignored++;
         end else if (throttle_hit) begin
           if (model_window[p] == 1) floored++;
           model_window[p] = (model_window[p] / 2 == 0) ? 1 : model_window[p] / 2;
@@ -87,7 +90,7 @@ module tb_rel_credit;
           model_window[p] = limit;
           clamped++;
         end
-        if (tick) quiet[p] = 1'b1;
+        if (tick || open_hit) quiet[p] = 1'b1;
         else if (throttle_hit) quiet[p] = 1'b0;
       end
     end
@@ -113,6 +116,19 @@ module tb_rel_credit;
       end
     end
   end
+
+  // Wait for the clock edge of the next tick
+  task automatic after_tick();
+    do @(negedge clk); while (!tick_at(cycle - 1));
+  endtask
+
+  task automatic check_window(int p, int expected, string where);
+    checks++;
+    if (window_of(p) != expected) begin
+      $error("peer %0d window %0d %s, expected %0d", p, window_of(p), where, expected);
+      errors++;
+    end
+  endtask
 
   task automatic drive(int open_p, int throttle_p);
     peer_open_valid = (open_p >= 0);
@@ -222,16 +238,35 @@ module tb_rel_credit;
     drive(5, -1);
     repeat (40) @(negedge clk);
 
-    $display("credit: halving down to 1, then regrowth after quiet periods");
+    $display("credit: a burst of throttles inside one period halves once");
     set_max(256);
     drive(6, -1);
+    after_tick();
     for (int i = 0; i < 12; i++) drive(-1, 6);
-    repeat (3 * 16) @(negedge clk);
+    check_window(6, 128, "after a burst of 12 in one period");
+    after_tick();
+    check_window(6, 128, "at the tick that ends the burst's period");
+    after_tick();
+    check_window(6, 129, "one quiet period after the burst");
+
+    $display("credit: one throttle a period halves down to 1, then regrowth after quiet periods");
+    for (int i = 0; i < 9; i++) begin
+      after_tick();
+      repeat (4) drive(-1, 6);
+    end
+    check_window(6, 1, "after nine periods with throttles");
+    repeat (4 * 16) @(negedge clk);
     checks++;
     if (window_of(6) < 2 || window_of(6) > 4) begin
       $error("peer 6 window %0d after three periods from 1", window_of(6));
       errors++;
     end
+
+    $display("credit: a burst across a tick halves once on each side");
+    drive(8, -1);
+    while (!tick_at(cycle + 4)) @(negedge clk);
+    for (int i = 0; i < 8; i++) drive(-1, 8);
+    check_window(8, 64, "after a burst across one tick");
 
     $display("credit: a lower maximum clamps at the next tick");
     drive(7, -1);
@@ -243,7 +278,7 @@ module tb_rel_credit;
       errors++;
     end
 
-    $display("credit: period 0 stops regrowth");
+    $display("credit: period 0 stops regrowth and halves once a session");
     model_on = 1'b0;
     set_max(256);
     cfg_credit_period = 16'd0;
@@ -251,12 +286,14 @@ module tb_rel_credit;
     repeat (2) @(negedge clk);
     model_restart();
     for (int p = 0; p < NUM_PEERS; p++) drive(-1, p);
-    repeat (3000) @(negedge clk);
-    checks++;
-    if (window_of(9) != 128) begin
-      $error("peer 9 window %0d grew with period 0", window_of(9));
-      errors++;
-    end
+    repeat (1000) @(negedge clk);
+    for (int i = 0; i < 20; i++) drive(-1, 9);
+    repeat (2000) @(negedge clk);
+    check_window(9, 128, "with period 0 after 21 throttles");
+    drive(9, -1);
+    drive(-1, 9);
+    drive(-1, 9);
+    check_window(9, 128, "opened again with period 0, after two throttles");
 
     for (int i = 0; i < 4; i++) begin
       $display("credit: random traffic, period %0d", periods[i]);
@@ -264,10 +301,10 @@ module tb_rel_credit;
       random_traffic(periods[i] == 300 ? 60000 : 15000, periods[i] == 1 ? 2 : 8);
     end
 
-    $display("credit: %0d checks, %0d grown, %0d halved (%0d at 1), %0d clamped", checks, grown,
-             halved, floored, clamped);
+    $display("credit: %0d checks, %0d grown, %0d halved (%0d at 1), %0d ignored, %0d clamped",
+             checks, grown, halved, floored, ignored, clamped);
     checks++;
-    if (grown < 100 || halved < 100 || floored < 10 || clamped < 10) begin
+    if (grown < 100 || halved < 100 || floored < 10 || ignored < 100 || clamped < 10) begin
       $error("too little traffic");
       errors++;
     end
