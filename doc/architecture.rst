@@ -257,7 +257,8 @@ PSN is below 255 and below the peer's credit window.
   bits at or above the sent PSN are cleared and the ACK is counted once,
   while the rest of it still acts. Open PUT-only frames below the ACK PSN or
   with a SACK bit retire. Only a move out of open acts. ``s_ack_throttle``
-  on an accepted ACK halves the peer's credit window.
+  on an accepted ACK halves the peer's credit window, at most once a
+  credit period.
 * ``s_rchk_*``: a RESP for an open sent frame with response records moves it
   to answered and ``rchk_ok`` is 1; otherwise ``rchk_ok`` is 0 and
   ``cnt_dup_resp`` or ``cnt_stray_resp`` pulses. ``rchk_rvalid`` rises with
@@ -388,10 +389,12 @@ Port               Dir  Meaning
 
 ``mr_rel_credit`` keeps the credit window of each peer (9 bits, 1 to 256)
 on ``credit_window`` (peer p in bits ``[9p +: 9]``). ``peer_open_*`` sets it
-to ``cfg_credit_max`` (0 acts as 1, above 256 as 256), ``throttle_valid``
-halves ``throttle_peer``'s window (at least 1), and a tick every
-``cfg_credit_period`` cycles grows by one every window whose peer had no
-throttle since the previous tick, up to ``cfg_credit_max``.
+to ``cfg_credit_max`` (0 acts as 1, above 256 as 256). A quiet bit per
+peer is set at every tick and at ``peer_open_*``, and cleared by
+``throttle_valid``. A throttle halves ``throttle_peer``'s window (at least
+1) only while its quiet bit is set, so the window halves at most once per
+period. A tick every ``cfg_credit_period`` cycles grows by one every window
+whose quiet bit is still set, up to ``cfg_credit_max``.
 
 =====================  ===  ============================================
 Port                   Dir  Meaning

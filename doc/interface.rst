@@ -613,13 +613,18 @@ Credit window
 The responder sets THROTTLE in every frame it sends while its RX buffer
 holds more than RX_THROTTLE bytes. The requester keeps a credit window per
 destination, counted in frames. It is CREDIT_MAX (1 to 256; 0 acts as 1)
-when the destination goes UP. Every accepted frame from the destination
-with THROTTLE set halves it, rounding down, to no less than 1. A credit tick
-comes every CREDIT_PERIOD cycles, and at a tick the window of each
-destination that sent no THROTTLE bit since the tick before grows by one,
-up to CREDIT_MAX. CREDIT_PERIOD 0 stops the regrowth. A change of
-CREDIT_MAX takes effect at the next tick, which also lowers every larger
-window to it. Formation to a destination stops while the frames from its
+when the destination goes UP. A credit tick comes every CREDIT_PERIOD
+cycles, and the cycles from one tick to the next form a credit period. The
+first accepted frame with THROTTLE set from a destination in a period halves
+its window, rounding down, to no less than 1. Later THROTTLE frames from it
+in the same period leave the window as it is. At a tick the window of each
+destination that sent no THROTTLE frame in the period that the tick ends
+grows by one, up to CREDIT_MAX. A THROTTLE frame accepted in the cycle of a
+tick counts in the period that the tick ends, and a destination that goes UP
+starts a new period of its own. CREDIT_PERIOD 0 stops the ticks, so a
+window then halves at most once after its destination goes UP and never
+grows. A change of CREDIT_MAX takes effect at the next tick, which also
+lowers every larger window to it. Formation to a destination stops while the frames from its
 oldest unretired PSN to its last formed PSN fill its window, and resumes
 when retirement or regrowth makes room. A frame formed before a halving is
 still sent.
