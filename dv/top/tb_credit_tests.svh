@@ -139,9 +139,12 @@ function automatic int credit_open_at(longint unsigned t);
   return count;
 endfunction
 
-// Largest window the requester may hold at a cycle. A THROTTLE frame counts only once it can
-// have been accepted (accept cycles after its last beat), and regrowth is counted from the
-// frame's last beat, so the bound never falls below the window.
+// Largest window the requester may hold at a cycle. Only the first THROTTLE frame of a credit
+// period halves, and the tick phase is not known, so a frame counts only when it comes more than
+// a period and the acceptance delay after the last one counted. The period that holds it then has
+// a halving between a period before its last beat and its acceptance (accept cycles after the
+// last beat). The halving is counted from the end of that span and regrowth from its start, less
+// the tick that ends the halving's own period, so the bound never falls below the window.
 function automatic int credit_bound(longint unsigned t, longint unsigned throttles[$],
                                     int credit_max, int period, int accept);
   int window = credit_max;
@@ -149,13 +152,14 @@ function automatic int credit_bound(longint unsigned t, longint unsigned throttl
   bit any = 0;
   foreach (throttles[i]) begin
     if (throttles[i] + accept > t) break;
-    if (any) window += int'((throttles[i] - previous + accept) / period);
+    if (any && throttles[i] <= previous + period + accept) continue;
+    if (any) window += int'((throttles[i] - previous + accept + period) / period);
     if (window > credit_max) window = credit_max;
     window = (window / 2 < 1) ? 1 : window / 2;
     previous = throttles[i];
     any = 1;
   end
-  if (any) window += int'((t - previous) / period);
+  if (any) window += int'((t - previous + period) / period);
   return (window > credit_max) ? credit_max : window;
 endfunction
 
@@ -286,6 +290,8 @@ task automatic test_credit_throttle();
     own_throttles++;
   $display("[%0t] credit_throttle: %0d REQ frames, %0d THROTTLE frames from node 1", $time,
            samples.size(), throttles.size());
+  foreach (throttles[i])
+    $display("[%0t] credit_throttle: THROTTLE frame %0d ends at cycle %0d", $time, i, throttles[i]);
   check(throttles.size() > 0, "credit_throttle: node 1 sent THROTTLE while its writes were slow");
   check(early_throttles == 0, $sformatf(
         "credit_throttle: no THROTTLE before the threshold was lowered (%0d)", early_throttles));
@@ -319,8 +325,19 @@ task automatic test_credit_throttle();
   check(over == 0, $sformatf(
         "credit_throttle: %0d REQ frames left with more frames open than the window allows",
         over));
-  check(low_bound <= credit_max / 4, $sformatf(
+  check(low_bound <= credit_max / 2, $sformatf(
         "credit_throttle: the THROTTLE frames halved the window to %0d", low_bound));
+
+  // The bound above halves only once in a period and the acceptance delay, so show the shrunk
+  // window by the frames open late in the episode, which the slow responder keeps at the window
+  begin
+    int late_peak = credit_peak(samples, t_throttle_off - 2000, t_throttle_off);
+    $display("[%0t] credit_throttle: up to %0d frames open in the last 2000 cycles of the episode",
+             $time, late_peak);
+    check(late_peak > 0 && late_peak <= credit_max / 4, $sformatf(
+          "credit_throttle: %0d frames open late in the episode, window %0d", late_peak, credit_max
+          ));
+  end
 
   // Window used in full before the episode
   begin
