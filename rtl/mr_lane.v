@@ -551,35 +551,36 @@ module mr_lane #(
   );
 
   // Responder
-  wire              desc_valid;
-  wire              desc_ready;
-  wire [       7:0] desc_src;
-  wire              desc_dup;
-  wire [       3:0] desc_opcode;
-  wire [SLOT_W-1:0] desc_slot;
-  wire [      15:0] desc_aseq;
-  wire [      63:0] desc_raddr;
-  wire [      12:0] desc_length;
-  wire [      15:0] desc_rkey;
-  wire              job_valid;
-  wire              job_ready;
-  wire [       7:0] job_peer;
-  wire [      23:0] job_psn;
-  wire [       6:0] job_records;
-  wire              job_dup;
-  wire              responder_idle;
-  wire              responder_dup_no_space;
-  wire              responder_mem_error;
-  wire              atom_valid;
-  wire              atom_ready;
-  wire [       4:0] atom_tag;
-  wire [       7:0] atom_src;
-  wire              atom_cas;
-  wire [      15:0] atom_aseq;
-  wire [      63:0] atom_raddr;
-  wire [      63:0] atom_operand_a;
-  wire [      63:0] atom_operand_b;
-  wire [      31:0] atom_frame_busy;
+  wire                 desc_valid;
+  wire                 desc_ready;
+  wire [          7:0] desc_src;
+  wire                 desc_dup;
+  wire [          3:0] desc_opcode;
+  wire [   SLOT_W-1:0] desc_slot;
+  wire [         15:0] desc_aseq;
+  wire [         63:0] desc_raddr;
+  wire [         12:0] desc_length;
+  wire [         15:0] desc_rkey;
+  wire                 job_valid;
+  wire                 job_ready;
+  wire [          7:0] job_peer;
+  wire [         23:0] job_psn;
+  wire [          6:0] job_records;
+  wire                 job_dup;
+  wire [NUM_PEERS-1:0] peer_req_busy;
+  wire                 responder_idle;
+  wire                 responder_dup_no_space;
+  wire                 responder_mem_error;
+  wire                 atom_valid;
+  wire                 atom_ready;
+  wire [          4:0] atom_tag;
+  wire [          7:0] atom_src;
+  wire                 atom_cas;
+  wire [         15:0] atom_aseq;
+  wire [         63:0] atom_raddr;
+  wire [         63:0] atom_operand_a;
+  wire [         63:0] atom_operand_b;
+  wire [         31:0] atom_frame_busy;
 
   mr_responder #(
       .DATA_W(DATA_W),
@@ -644,6 +645,7 @@ module mr_lane #(
       .m_atom_operand_a(atom_operand_a),
       .m_atom_operand_b(atom_operand_b),
       .atom_frame_busy(atom_frame_busy),
+      .peer_req_busy(peer_req_busy),
       .responder_idle(responder_idle),
       .cnt_dup_no_space(responder_dup_no_space),
       .cnt_mem_error(responder_mem_error)
@@ -1059,7 +1061,7 @@ module mr_lane #(
   );
 
   // Busy peers and idle
-  assign peer_busy = peer_tx_busy | src_busy | peer_resp_busy | peer_answered_busy;
+  assign peer_busy = peer_tx_busy | src_busy | peer_req_busy | peer_resp_busy | peer_answered_busy;
   assign lane_idle = packer_idle && rx_idle && responder_idle && atomic_idle && resp_idle && rel_idle &&
       land_idle && tx_idle && port_idle;
 

@@ -73,15 +73,21 @@ module mr_responder #(
     output wire [63:0] m_atom_operand_b,
     input  wire [31:0] atom_frame_busy,
 
-    output wire responder_idle,
-    output wire cnt_dup_no_space,
-    output wire cnt_mem_error
+    output wire [NUM_PEERS-1:0] peer_req_busy,
+    output wire                 responder_idle,
+    output wire                 cnt_dup_no_space,
+    output wire                 cnt_mem_error
 );
   `include "mr_defs.vh"
 
   // Frame tags and descriptor counts
   localparam integer TAG_W = 5;
   localparam integer DCNT_W = 13;
+
+  // Frames of one peer between the request port and the RESP builder: every tag and every
+  // entry of the job queue
+  localparam integer FCNT_W = TAG_W + 2;
+  localparam integer PEER_W = $clog2(NUM_PEERS);
 
   // Record walker
   wire              data_valid;
@@ -285,11 +291,52 @@ module mr_responder #(
       .m_job_dup(m_job_dup)
   );
 
+  // Count each peer's frames from the request port until their job leaves for the RESP builder,
+  // or until their ACK request for a frame without one. A duplicate holds no receive window
+  // entry, and its job may hold no stored descriptor, so only this count keeps its peer from
+  // reopening while the job waits for the builder.
+  localparam [NUM_PEERS-1:0] PEER_ONE = {{(NUM_PEERS - 1) {1'b0}}, 1'b1};
+  wire req_join = s_req_valid && s_req_ready;
+  wire job_leave = m_job_valid && m_job_ready;
+  wire [NUM_PEERS-1:0] join_hot = req_join ? PEER_ONE << s_req_src[PEER_W-1:0] : {NUM_PEERS{1'b0}};
+  wire [NUM_PEERS-1:0] ack_hot = ack_req_valid ? PEER_ONE << ack_req_peer[PEER_W-1:0] :
+      {NUM_PEERS{1'b0}};
+  wire [NUM_PEERS-1:0] job_hot = job_leave ? PEER_ONE << m_job_peer[PEER_W-1:0] : {NUM_PEERS{1'b0}};
+  reg [NUM_PEERS*FCNT_W-1:0] frame_count_reg;
+  reg [NUM_PEERS-1:0] req_busy_reg;
+  integer n;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      frame_count_reg <= {(NUM_PEERS * FCNT_W) {1'b0}};
+    end else begin
+      for (n = 0; n < NUM_PEERS; n = n + 1) begin
+        frame_count_reg[n*FCNT_W+:FCNT_W] <= frame_count_reg[n*FCNT_W+:FCNT_W] +
+            {{(FCNT_W - 1) {1'b0}}, join_hot[n]} - {{(FCNT_W - 1) {1'b0}}, ack_hot[n]} -
+            {{(FCNT_W - 1) {1'b0}}, job_hot[n]};
+      end
+    end
+  end
+
+  // Register the busy vector, because the register file reads it in another unit
+  always @(posedge clk) begin
+    if (rst) begin
+      req_busy_reg <= {NUM_PEERS{1'b0}};
+    end else begin
+      for (n = 0; n < NUM_PEERS; n = n + 1) begin
+        req_busy_reg[n] <= (frame_count_reg[n*FCNT_W+:FCNT_W] != {FCNT_W{1'b0}});
+      end
+    end
+  end
+
+  assign peer_req_busy = req_busy_reg;
+
   assign cnt_dup_no_space = 1'b0;
 
-  assign responder_idle   = walk_idle && put_idle && !m_desc_valid && !m_job_valid && !cmp_valid;
+  assign responder_idle = walk_idle && put_idle && !m_desc_valid && !m_job_valid && !cmp_valid;
 
   // Status fields that this release leaves unused
-  wire unused_ok = &{1'b0, s_req_bytes, NUM_PEERS[0], 1'b0};
+  wire unused_ok = &{1'b0, s_req_bytes, s_req_src[7:PEER_W], ack_req_peer[7:PEER_W],
+                     m_job_peer[7:PEER_W], 1'b0};
 
 endmodule
