@@ -1,31 +1,33 @@
 // Responder assertions
 module mr_responder_chk #(
-    parameter int DATA_W = 512
+    parameter int DATA_W = 512,
+    parameter int NUM_PEERS = 32
 ) (
-    input logic              clk,
-    input logic              rst,
-    input logic              s_req_valid,
-    input logic              s_req_ready,
-    input logic [       7:0] s_req_src,
-    input logic [      23:0] s_req_psn,
-    input logic              m_wr_awvalid,
-    input logic              m_wr_awready,
-    input logic [      63:0] m_wr_awaddr,
-    input logic [       7:0] m_wr_awlen,
-    input logic [       7:0] m_wr_awid,
-    input logic              m_wr_wvalid,
-    input logic              m_wr_wready,
-    input logic [DATA_W-1:0] m_wr_wdata,
-    input logic              m_wr_wlast,
-    input logic              m_desc_valid,
-    input logic              m_desc_ready,
-    input logic [      63:0] m_desc_raddr,
-    input logic [      12:0] m_desc_length,
-    input logic              m_job_valid,
-    input logic              m_job_ready,
-    input logic [       7:0] m_job_peer,
-    input logic [      23:0] m_job_psn,
-    input logic [       6:0] m_job_records
+    input logic                 clk,
+    input logic                 rst,
+    input logic                 s_req_valid,
+    input logic                 s_req_ready,
+    input logic [          7:0] s_req_src,
+    input logic [         23:0] s_req_psn,
+    input logic                 m_wr_awvalid,
+    input logic                 m_wr_awready,
+    input logic [         63:0] m_wr_awaddr,
+    input logic [          7:0] m_wr_awlen,
+    input logic [          7:0] m_wr_awid,
+    input logic                 m_wr_wvalid,
+    input logic                 m_wr_wready,
+    input logic [   DATA_W-1:0] m_wr_wdata,
+    input logic                 m_wr_wlast,
+    input logic                 m_desc_valid,
+    input logic                 m_desc_ready,
+    input logic [         63:0] m_desc_raddr,
+    input logic [         12:0] m_desc_length,
+    input logic                 m_job_valid,
+    input logic                 m_job_ready,
+    input logic [          7:0] m_job_peer,
+    input logic [         23:0] m_job_psn,
+    input logic [          6:0] m_job_records,
+    input logic [NUM_PEERS-1:0] peer_req_busy
 );
 
   // Handshake stability
@@ -49,6 +51,13 @@ module mr_responder_chk #(
   assert property (hold_until_ready(
       m_job_valid, m_job_ready, {m_job_peer, m_job_psn, m_job_records}
   ));
+
+  // A job at the port was taken from the request port at least two cycles before, so its peer
+  // shows busy until the builder takes it
+  localparam int PEER_W = $clog2(NUM_PEERS);
+  a_job_peer_busy :
+  assert property (@(posedge clk) disable iff (rst)
+      m_job_valid |-> peer_req_busy[m_job_peer[PEER_W-1:0]]);
 
   // Burst rules
   a_aw_aligned :
@@ -93,4 +102,7 @@ module mr_responder_chk #(
 
 endmodule
 
-bind mr_responder mr_responder_chk #(.DATA_W(DATA_W)) u_responder_chk (.*);
+bind mr_responder mr_responder_chk #(
+    .DATA_W(DATA_W),
+    .NUM_PEERS(NUM_PEERS)
+) u_responder_chk (.*);

@@ -19,65 +19,66 @@ module tb_responder;
   always #5 clk = ~clk;
 
   // DUT ports
-  logic                s_req_valid;
-  logic                s_req_ready;
-  logic [         7:0] s_req_src;
-  logic [        23:0] s_req_psn;
-  logic [         6:0] s_req_records;
-  logic [        12:0] s_req_bytes;
-  logic                s_req_dup;
-  logic                s_req_body_valid;
-  logic                s_req_body_ready;
-  logic [  DATA_W-1:0] s_req_body_data;
-  logic                s_req_body_last;
-  logic                m_wr_awvalid;
-  logic                m_wr_awready;
-  logic [        63:0] m_wr_awaddr;
-  logic [         7:0] m_wr_awlen;
-  logic [         7:0] m_wr_awid;
-  logic                m_wr_wvalid;
-  logic                m_wr_wready;
-  logic [  DATA_W-1:0] m_wr_wdata;
-  logic [DATA_W/8-1:0] m_wr_wstrb;
-  logic                m_wr_wlast;
-  logic                m_wr_bvalid;
-  logic                m_wr_bready;
-  logic [         7:0] m_wr_bid;
-  logic [         1:0] m_wr_bresp;
-  logic                cmp_valid;
-  logic [         7:0] cmp_src;
-  logic [        23:0] cmp_psn;
-  logic                ack_req_valid;
-  logic [         7:0] ack_req_peer;
-  logic                m_desc_valid;
-  logic                m_desc_ready;
-  logic [         7:0] m_desc_src;
-  logic                m_desc_dup;
-  logic [         3:0] m_desc_opcode;
-  logic [  SLOT_W-1:0] m_desc_slot;
-  logic [        15:0] m_desc_aseq;
-  logic [        63:0] m_desc_raddr;
-  logic [        12:0] m_desc_length;
-  logic [        15:0] m_desc_rkey;
-  logic                m_job_valid;
-  logic                m_job_ready;
-  logic [         7:0] m_job_peer;
-  logic [        23:0] m_job_psn;
-  logic [         6:0] m_job_records;
-  logic                m_job_dup;
-  logic                m_atom_valid;
-  logic                m_atom_ready;
-  logic [         4:0] m_atom_tag;
-  logic [         7:0] m_atom_src;
-  logic                m_atom_cas;
-  logic [        15:0] m_atom_aseq;
-  logic [        63:0] m_atom_raddr;
-  logic [        63:0] m_atom_operand_a;
-  logic [        63:0] m_atom_operand_b;
-  logic [        31:0] atom_frame_busy;
-  logic                responder_idle;
-  logic                cnt_dup_no_space;
-  logic                cnt_mem_error;
+  logic                 s_req_valid;
+  logic                 s_req_ready;
+  logic [          7:0] s_req_src;
+  logic [         23:0] s_req_psn;
+  logic [          6:0] s_req_records;
+  logic [         12:0] s_req_bytes;
+  logic                 s_req_dup;
+  logic                 s_req_body_valid;
+  logic                 s_req_body_ready;
+  logic [   DATA_W-1:0] s_req_body_data;
+  logic                 s_req_body_last;
+  logic                 m_wr_awvalid;
+  logic                 m_wr_awready;
+  logic [         63:0] m_wr_awaddr;
+  logic [          7:0] m_wr_awlen;
+  logic [          7:0] m_wr_awid;
+  logic                 m_wr_wvalid;
+  logic                 m_wr_wready;
+  logic [   DATA_W-1:0] m_wr_wdata;
+  logic [ DATA_W/8-1:0] m_wr_wstrb;
+  logic                 m_wr_wlast;
+  logic                 m_wr_bvalid;
+  logic                 m_wr_bready;
+  logic [          7:0] m_wr_bid;
+  logic [          1:0] m_wr_bresp;
+  logic                 cmp_valid;
+  logic [          7:0] cmp_src;
+  logic [         23:0] cmp_psn;
+  logic                 ack_req_valid;
+  logic [          7:0] ack_req_peer;
+  logic                 m_desc_valid;
+  logic                 m_desc_ready;
+  logic [          7:0] m_desc_src;
+  logic                 m_desc_dup;
+  logic [          3:0] m_desc_opcode;
+  logic [   SLOT_W-1:0] m_desc_slot;
+  logic [         15:0] m_desc_aseq;
+  logic [         63:0] m_desc_raddr;
+  logic [         12:0] m_desc_length;
+  logic [         15:0] m_desc_rkey;
+  logic                 m_job_valid;
+  logic                 m_job_ready;
+  logic [          7:0] m_job_peer;
+  logic [         23:0] m_job_psn;
+  logic [          6:0] m_job_records;
+  logic                 m_job_dup;
+  logic                 m_atom_valid;
+  logic                 m_atom_ready;
+  logic [          4:0] m_atom_tag;
+  logic [          7:0] m_atom_src;
+  logic                 m_atom_cas;
+  logic [         15:0] m_atom_aseq;
+  logic [         63:0] m_atom_raddr;
+  logic [         63:0] m_atom_operand_a;
+  logic [         63:0] m_atom_operand_b;
+  logic [         31:0] atom_frame_busy;
+  logic [NUM_PEERS-1:0] peer_req_busy;
+  logic                 responder_idle;
+  logic                 cnt_dup_no_space;
+  logic                 cnt_mem_error;
 
   mr_responder #(
       .DATA_W(DATA_W),
@@ -142,6 +143,7 @@ module tb_responder;
       .m_atom_operand_a(m_atom_operand_a),
       .m_atom_operand_b(m_atom_operand_b),
       .atom_frame_busy(atom_frame_busy),
+      .peer_req_busy(peer_req_busy),
       .responder_idle(responder_idle),
       .cnt_dup_no_space(cnt_dup_no_space),
       .cnt_mem_error(cnt_mem_error)
@@ -225,6 +227,7 @@ module tb_responder;
   int w_beats = 0;
   int w_beats_expected = 0;
   bit stress = 1'b1;
+  bit job_hold = 1'b0;
   int b_latency_max = 60;
   longint cycle = 0;
   int accept_wait = 0;
@@ -555,7 +558,7 @@ module tb_responder;
     m_wr_awready <= !stress || ($urandom_range(0, 3) != 0);
     m_wr_wready  <= !stress || ($urandom_range(0, 4) != 0);
     m_desc_ready <= !stress || ($urandom_range(0, 2) != 0);
-    m_job_ready  <= !stress || ($urandom_range(0, 2) != 0);
+    m_job_ready  <= !job_hold && (!stress || ($urandom_range(0, 2) != 0));
   end
 
   // ------------------------------------------------------------------
@@ -656,6 +659,33 @@ module tb_responder;
     end
   end
 
+  // Frames of each peer from the request port until their job or ACK request leaves. The busy
+  // vector follows the count two cycles late, because both are registered.
+  int frames_in[NUM_PEERS];
+  bit [NUM_PEERS-1:0] held_now;
+  bit [NUM_PEERS-1:0] held_before;
+  int busy_checks = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      foreach (frames_in[p]) frames_in[p] = 0;
+      held_now = '0;
+      held_before = '0;
+    end else begin
+      checks++;
+      busy_checks++;
+      if (peer_req_busy != held_before) begin
+        errors++;
+        $error("cycle %0d: peer busy %h, expected %h", cycle, peer_req_busy, held_before);
+      end
+      if (s_req_valid && s_req_ready) frames_in[s_req_src]++;
+      if (ack_req_valid) frames_in[ack_req_peer]--;
+      if (m_job_valid && m_job_ready) frames_in[m_job_peer]--;
+      held_before = held_now;
+      foreach (frames_in[p]) held_now[p] = (frames_in[p] != 0);
+    end
+  end
+
   // Watchdog
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -671,6 +701,17 @@ module tb_responder;
       guard++;
     end
     check(guard < 100000, "responder drains");
+  endtask
+
+  // Wait until every frame sent has completed and only its job is left at the held job port
+  task automatic wait_drained_to_jobs();
+    int guard = 0;
+    while ((exp_cmp.size() != 0 || b_pending.size() != 0 || atom_pending.size() != 0 ||
+            !m_job_valid) && guard < 100000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < 100000, "frames complete up to the job port");
   endtask
 
   task automatic compare_memory();
@@ -794,6 +835,42 @@ module tb_responder;
     wait_drained();
     $display("phase 3 done: %0d frames completed", completed);
     compare_memory();
+
+    // A duplicate whose job waits for the RESP builder keeps its peer busy, although it holds no
+    // receive window entry, so the peer cannot reopen under it
+    $display("phase 4: duplicate jobs held at the job port");
+    stress   = 1'b0;
+    job_hold = 1'b1;
+    for (int n = 0; n < 3; n++) begin
+      int   peer = 5 + 9 * n;
+      Frame orig;
+      do orig = make_frame(peer, 0); while (orig.gets == 0);
+      sent_frames.push_back(orig);
+      send_frame(orig);
+      wait_drained_to_jobs();
+      job_hold = 1'b0;
+      wait_drained();
+      job_hold = 1'b1;
+      repeat (3) @(posedge clk);
+      check(peer_req_busy == '0, $sformatf("no peer busy after the job of peer %0d", peer));
+      send_frame(make_dup(orig));
+      wait_drained_to_jobs();
+      check(m_job_valid && m_job_dup && m_job_peer == 8'(peer), $sformatf(
+            "duplicate job of peer %0d waits at the job port", peer));
+      for (int k = 0; k < 300; k++) begin
+        @(posedge clk);
+        check(peer_req_busy[peer], $sformatf(
+              "peer %0d busy while its duplicate job waits, cycle %0d", peer, k));
+      end
+      job_hold = 1'b0;
+      wait_drained();
+      repeat (3) @(posedge clk);
+      check(peer_req_busy == '0, $sformatf(
+            "no peer busy once the duplicate job of peer %0d left", peer));
+      job_hold = 1'b1;
+    end
+    job_hold = 1'b0;
+    $display("phase 4 done: %0d busy vectors compared", busy_checks);
 
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d of %0d checks failed", errors, checks);
