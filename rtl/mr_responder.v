@@ -318,13 +318,18 @@ module mr_responder #(
     end
   end
 
-  // Register the busy vector, because the register file reads it in another unit
+  // Register the busy vector, because the register file reads it in another unit. A frame
+  // offered on the request port counts too, because a duplicate is classified before it is
+  // offered and holds nothing else while the walker is stalled.
+  wire [NUM_PEERS-1:0] offer_hot = s_req_valid ? PEER_ONE << s_req_src[PEER_W-1:0] :
+      {NUM_PEERS{1'b0}};
+
   always @(posedge clk) begin
     if (rst) begin
       req_busy_reg <= {NUM_PEERS{1'b0}};
     end else begin
       for (n = 0; n < NUM_PEERS; n = n + 1) begin
-        req_busy_reg[n] <= (frame_count_reg[n*FCNT_W+:FCNT_W] != {FCNT_W{1'b0}});
+        req_busy_reg[n] <= (frame_count_reg[n*FCNT_W+:FCNT_W] != {FCNT_W{1'b0}}) || offer_hot[n];
       end
     end
   end

@@ -659,30 +659,29 @@ module tb_responder;
     end
   end
 
-  // Frames of each peer from the request port until their job or ACK request leaves. The busy
-  // vector follows the count two cycles late, because both are registered.
+  // Frames of each peer from the request port until their job or ACK request leaves, and the
+  // frame offered on it. The busy vector shows them one cycle late, and a change of the count
+  // two cycles late, because both are registered.
   int frames_in[NUM_PEERS];
-  bit [NUM_PEERS-1:0] held_now;
-  bit [NUM_PEERS-1:0] held_before;
+  bit [NUM_PEERS-1:0] held_expected;
   int busy_checks = 0;
 
   always @(posedge clk) begin
     if (rst) begin
       foreach (frames_in[p]) frames_in[p] = 0;
-      held_now = '0;
-      held_before = '0;
+      held_expected = '0;
     end else begin
       checks++;
       busy_checks++;
-      if (peer_req_busy != held_before) begin
+      if (peer_req_busy != held_expected) begin
         errors++;
-        $error("cycle %0d: peer busy %h, expected %h", cycle, peer_req_busy, held_before);
+        $error("cycle %0d: peer busy %h, expected %h", cycle, peer_req_busy, held_expected);
       end
+      foreach (frames_in[p])
+      held_expected[p] = (frames_in[p] != 0) || (s_req_valid && s_req_src == 8'(p));
       if (s_req_valid && s_req_ready) frames_in[s_req_src]++;
       if (ack_req_valid) frames_in[ack_req_peer]--;
       if (m_job_valid && m_job_ready) frames_in[m_job_peer]--;
-      held_before = held_now;
-      foreach (frames_in[p]) held_now[p] = (frames_in[p] != 0);
     end
   end
 
