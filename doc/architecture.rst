@@ -464,6 +464,14 @@ without response records) or a job on ``m_job_*`` naming the frame's source,
 PSN and response record count. A duplicate frame writes nothing, executes no
 atomic and completes at once in order.
 
+``peer_req_busy`` marks a peer from the cycle its frame is taken on
+``s_req_*`` until the frame's ACK request is pulsed or its job is taken on
+``m_job_*``. It is a count per peer, registered before it leaves the unit.
+A duplicate holds no entry of the receive window, and its job holds no
+descriptor in the RESP builder when the pool had no room for its records,
+so without this bit such a job could wait in the 4-entry job queue while
+its peer reopened.
+
 The responder is made of four modules:
 
 =====================  =====================================================

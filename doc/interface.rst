@@ -273,10 +273,10 @@ A pending request takes effect at most one cycle per peer after the peer
 becomes quiet. A write of DOWN to a DOWN peer leaves a pending request in
 place. The MAC and IP words have no reset value and must be written before
 the peer is brought UP. A peer is quiet when the requester has no frame
-descriptor for it in the
-answered state, the responder has no accepted frame from it that has not
-completed, no RESP frame to it is queued or being built, and TX holds no frame
-or payload read for it. A pending request to leave DOWN is replaced by a later
+descriptor for it in the answered state, the responder holds no REQ frame
+from it (accepted or duplicate) that has not completed, no RESP job or RESP
+frame to it is queued or being built, and TX holds no frame or payload read
+for it. A pending request to leave DOWN is replaced by a later
 write, and software polls STATE to see it take effect.
 
 Effects of DOWN (a WQE that the decoder sees while its peer goes DOWN may
