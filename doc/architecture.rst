@@ -464,13 +464,15 @@ without response records) or a job on ``m_job_*`` naming the frame's source,
 PSN and response record count. A duplicate frame writes nothing, executes no
 atomic and completes at once in order.
 
-``peer_req_busy`` marks a peer from the cycle its frame is taken on
-``s_req_*`` until the frame's ACK request is pulsed or its job is taken on
-``m_job_*``. It is a count per peer, registered before it leaves the unit.
-A duplicate holds no entry of the receive window, and its job holds no
-descriptor in the RESP builder when the pool had no room for its records,
-so without this bit such a job could wait in the 4-entry job queue while
-its peer reopened.
+``peer_req_busy`` marks a peer while its frame is offered on ``s_req_*``
+and from then until the frame's ACK request is pulsed or its job is taken
+on ``m_job_*``. It is a count per peer, registered before it leaves the
+unit. A duplicate holds no entry of the receive window, and nothing in the
+RESP builder before its descriptors are stored, so without this bit its
+peer could reopen under it. Its descriptors would then be stored in the new
+session and its RESP, with the old PSN, sent with the new epoch. A
+duplicate job whose records all found the pool full would only be dropped
+by the builder, but it too waited in the 4-entry job queue unmarked.
 
 The responder is made of four modules:
 
