@@ -84,8 +84,7 @@ module mr_responder #(
   localparam integer TAG_W = 5;
   localparam integer DCNT_W = 13;
 
-  // Frames of one peer between the request port and the RESP builder: every tag and every
-  // entry of the job queue
+  // Frames of one peer inside the responder, at most one a tag and four jobs
   localparam integer FCNT_W = TAG_W + 2;
   localparam integer PEER_W = $clog2(NUM_PEERS);
 
@@ -291,10 +290,10 @@ module mr_responder #(
       .m_job_dup(m_job_dup)
   );
 
-  // Count each peer's frames from the request port until their job leaves for the RESP builder,
-  // or until their ACK request for a frame without one. A duplicate holds no receive window
-  // entry, and its job may hold no stored descriptor, so only this count keeps its peer from
-  // reopening while the job waits for the builder.
+  // Count each peer's frames from the request port until their RESP job leaves for the builder,
+  // or until the ACK request of a frame without one. A duplicate holds no receive window entry,
+  // and its job may hold no stored descriptor, so only this count keeps its peer from reopening
+  // under it.
   localparam [NUM_PEERS-1:0] PEER_ONE = {{(NUM_PEERS - 1) {1'b0}}, 1'b1};
   wire req_join = s_req_valid && s_req_ready;
   wire job_leave = m_job_valid && m_job_ready;
