@@ -624,10 +624,12 @@ tick counts in the period that the tick ends, and a destination that goes UP
 starts a new period of its own. CREDIT_PERIOD 0 stops the ticks, so a
 window then halves at most once after its destination goes UP and never
 grows. A change of CREDIT_MAX takes effect at the next tick, which also
-lowers every larger window to it. Formation to a destination stops while the frames from its
-oldest unretired PSN to its last formed PSN fill its window, and resumes
-when retirement or regrowth makes room. A frame formed before a halving is
-still sent.
+lowers every larger window to it.
+
+Formation to a destination stops while the frames from its oldest
+unretired PSN to its last formed PSN fill its window, and resumes when
+retirement or regrowth makes room. A frame formed before a halving is still
+sent.
 
 Dispatch bound
 ~~~~~~~~~~~~~~
