@@ -302,7 +302,8 @@ PSN is below 255 and below the peer's credit window.
   bits at or above the sent PSN are cleared and the ACK is counted once,
   while the rest of it still acts. Open PUT-only frames below the ACK PSN or
   with a SACK bit retire. Only a move out of open acts. ``s_ack_throttle``
-  on an accepted ACK halves the peer's credit window.
+  on an accepted ACK halves the peer's credit window, at most once a
+  credit period.
 * ``s_rchk_*``: a RESP for an open sent frame with response records moves it
   to answered and ``rchk_ok`` is 1; otherwise ``rchk_ok`` is 0 and
   ``cnt_dup_resp`` or ``cnt_stray_resp`` pulses. ``rchk_rvalid`` rises with
@@ -433,10 +434,12 @@ Port               Dir  Meaning
 
 ``mr_rel_credit`` keeps the credit window of each peer (9 bits, 1 to 256)
 on ``credit_window`` (peer p in bits ``[9p +: 9]``). ``peer_open_*`` sets it
-to ``cfg_credit_max`` (0 acts as 1, above 256 as 256), ``throttle_valid``
-halves ``throttle_peer``'s window (at least 1), and a tick every
-``cfg_credit_period`` cycles grows by one every window whose peer had no
-throttle since the previous tick, up to ``cfg_credit_max``.
+to ``cfg_credit_max`` (0 acts as 1, above 256 as 256). A quiet bit per
+peer is set at every tick and at ``peer_open_*``, and cleared by
+``throttle_valid``. A throttle halves ``throttle_peer``'s window (at least
+1) only while its quiet bit is set, so the window halves at most once per
+period. A tick every ``cfg_credit_period`` cycles grows by one every window
+whose quiet bit is still set, up to ``cfg_credit_max``.
 
 =====================  ===  ============================================
 Port                   Dir  Meaning
@@ -567,6 +570,16 @@ pulses ``cmp_*`` to the receive window, then either ``ack_req_*`` (frame
 without response records) or a job on ``m_job_*`` naming the frame's source,
 PSN and response record count. A duplicate frame writes nothing, executes no
 atomic and completes at once in order.
+
+``peer_req_busy`` marks a peer while its frame is offered on ``s_req_*``
+and from then until the frame's ACK request is pulsed or its job is taken
+on ``m_job_*``. It is a count per peer, registered before it leaves the
+unit. A duplicate holds no entry of the receive window, and nothing in the
+RESP builder before its descriptors are stored, so without this bit its
+peer could reopen under it. Its descriptors would then be stored in the new
+session and its RESP, with the old PSN, sent with the new epoch. A
+duplicate job whose records all found the pool full would only be dropped
+by the builder, but it too waited in the 4-entry job queue unmarked.
 
 The responder is made of four modules:
 
