@@ -15,7 +15,7 @@ include dv/gate/gate.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all check lint test elab model mutants mutants-equiv clean
+.PHONY: all check lint test elab model mutants mutants-equiv corpus clean
 
 all: check
 
@@ -78,6 +78,10 @@ model:
 	  tail -4 $(BUILD)/model/$$m.log; \
 	  grep -q "No error found" $(BUILD)/model/$$m.log && [ $$rc -eq 0 ] || { echo "model: $$m failed"; exit 1; }; \
 	done
+
+# Malformed-frame corpus of the receive checks, outside CI (needs scapy)
+corpus:
+	python3 dv/tests/rx_corpus.py dv/tests/cases/rx_corpus.txt
 
 clean:
 	rm -rf $(BUILD)
