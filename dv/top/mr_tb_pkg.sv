@@ -220,6 +220,7 @@ package mr_tb_pkg;
   class frame;
     byte unsigned b[];
     int src_node;
+    bit bad_fcs;
     longint unsigned t_first;
     longint unsigned t_last;
 
@@ -227,6 +228,7 @@ package mr_tb_pkg;
       copy = new();
       copy.b = b;
       copy.src_node = src_node;
+      copy.bad_fcs = bad_fcs;
       copy.t_first = t_first;
       copy.t_last = t_last;
     endfunction
@@ -693,6 +695,11 @@ package mr_tb_pkg;
     fault_switch faults = new();
     bit reanswers[MAX_NODES][NUM_PEERS];
 
+    // Frames a test puts on an RX port, and the MACs of peers that no engine plays
+    int injected[MAX_NODES];
+    bit [47:0] sink_macs[$];
+    frame sunk[$];
+
     // Pairs whose REQ frames may leave again with their PSN, and the copies seen
     bit resend_allowed[MAX_NODES][NUM_PEERS];
     int resent[MAX_NODES][NUM_PEERS];
@@ -800,6 +807,17 @@ package mr_tb_pkg;
       return -1;
     endfunction
 
+    // Queue a frame for an RX port behind the switch frames already waiting there
+    function void inject(int node, frame f);
+      rx_queue[node].push_back(f);
+      injected[node]++;
+    endfunction
+
+    function bit is_sink(bit [47:0] mac);
+      foreach (sink_macs[i]) if (sink_macs[i] == mac) return 1;
+      return 0;
+    endfunction
+
     // A WQE posted that will be carried in a REQ frame
     function void expect_request(wqe w);
       expected_records[w.node][w.dest].push_back(w);
@@ -894,6 +912,10 @@ package mr_tb_pkg;
       last_tx_cycle[node] = f.t_last;
       if (f.b.size() < 64) return;
       dst = node_of_mac({f.b[0], f.b[1], f.b[2], f.b[3], f.b[4], f.b[5]});
+      if (dst < 0 && is_sink({f.b[0], f.b[1], f.b[2], f.b[3], f.b[4], f.b[5]})) begin
+        sunk.push_back(f);
+        return;
+      end
       check(dst >= 0, $sformatf("node %0d frame to a known MAC", node));
       if (dst < 0) return;
       if (capture_mask[node] & (1 << f.frame_type())) begin

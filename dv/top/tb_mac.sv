@@ -116,7 +116,7 @@ module tb_mac #(
           rx_tdata[i*8+:8] <= (i < count) ? rx_frame.b[rx_offset+i] : 8'h00;
           rx_tkeep  <= (count == 64) ? {64{1'b1}} : ((64'd1 << count) - 1);
           rx_tlast  <= (rx_offset + count >= rx_frame.b.size());
-          rx_tuser  <= 0;
+          rx_tuser  <= rx_frame.bad_fcs && (rx_offset + count >= rx_frame.b.size());
           rx_tvalid <= 1;
         end
       end
