@@ -124,7 +124,7 @@ def read_list(path):
             continue
         extra = fields[5:]
         params = [a for a in extra if a.startswith("-G")]
-        plusargs = [a for a in extra if not a.startswith("-G")]
+        plusargs = [expand(a) for a in extra if not a.startswith("-G")]
         tests.append(dict(name=name, flist=expand(flist), top=top, seed=seed,
                           randinit="randinit=" in flags, xfail="xfail" in flags.split(","),
                           params=params,
