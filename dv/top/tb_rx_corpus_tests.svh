@@ -170,9 +170,12 @@ task automatic test_rx_corpus();
   $display("[%0t] rx_corpus: %0d frames injected, %0d of them valid REQs", $time,
            net.injected[0] - injected_before, valid_requests);
 
-  // Wait for engine 0 to acknowledge exactly the valid REQs of node 7
+  // Wait for engine 0 to acknowledge exactly the valid REQs of node 7, or more
   waited = 0;
-  while ((net.rx_queue[0].size() > 0 || phantom_ack_psn() != next_psn) && waited < 200000) begin
+  while (waited < 200000) begin
+    int acked = phantom_ack_psn() < 0 ? -1 : psn_diff(phantom_ack_psn(), net.open_psn);
+    if (net.rx_queue[0].size() == 0 && acked == valid_requests) break;
+    if (acked > valid_requests && acked < 24'h80_0000) break;
     hosts[0].cycles(100);
     waited += 100;
   end
