@@ -8,7 +8,9 @@
 # 02:4D:52:00:00:01, IPv4 10.77.0.1, UDP port 4791). Most come from node 7, a peer that the
 # test brings UP at engine 0 and that no engine plays, so the bench knows its whole session.
 # Each malformed frame stands between two valid control frames: an ACK from node 7 that
-# changes nothing, or a PUT REQ from node 7 into its own 4 KB slot of a scratch buffer.
+# changes nothing, or a PUT REQ from node 7 into its own 4 KB slot of a scratch buffer. Some
+# control frames give odd values to the fields that the receive checks leave alone (Ethernet
+# and IPv4 source, DSCP, identification, flags, TTL, UDP source port and checksum).
 #
 # File format, one block a frame:
 #
@@ -148,8 +150,14 @@ class Corpus:
 
     # Valid control frames: an ACK that changes nothing, or a PUT into a scratch slot
     def control(self, kind="ack"):
-        if kind == "ack":
-            self.add("valid_ack", RX_FRAMES, "ea", build(type=FT_ACK))
+        # Fields outside the receive checks take odd values in some frames, which must still pass
+        odd = {}
+        if kind.endswith("_unchecked"):
+            odd = dict(eth=dict(src="02:00:00:00:00:99"),
+                       ip=dict(tos=0xB8, id=0x1234, flags=0, ttl=1, src="10.77.9.9"),
+                       udp=dict(sport=49152, chksum=0xBEEF))
+        if kind.startswith("ack"):
+            self.add(f"valid_{kind}", RX_FRAMES, "ea", build(type=FT_ACK, **odd))
             return
         slot = SCRATCH_BASE + 0x1000 * self.valid_reqs
         if kind == "largest":
@@ -160,8 +168,8 @@ class Corpus:
             length = 1 + (self.valid_reqs * 37) % 200
             records = record(OP_PUT, length, slot + 8 * (self.valid_reqs % 5))
             count = 1
-        self.add(f"valid_put_{kind}", RX_FRAMES, "epa",
-                 build(records, type=FT_REQ, record_count=count))
+        self.add(f"valid_{kind}", RX_FRAMES, "epa",
+                 build(records, type=FT_REQ, record_count=count, **odd))
         self.valid_reqs += 1
 
     def reject_base(self):
@@ -313,11 +321,11 @@ def cases():
 def main():
     out = sys.argv[1] if len(sys.argv) > 1 else "dv/tests/cases/rx_corpus.txt"
     corpus = Corpus()
-    kinds = ["ack", "put"]
+    kinds = ["ack", "put", "ack", "put", "ack_unchecked", "put", "ack", "put", "put_unchecked"]
     corpus.control("put")
     for index, (name, counter, flags, maker) in enumerate(cases()):
         corpus.bad(name, counter, flags, maker)
-        corpus.control(kinds[index % 2])
+        corpus.control(kinds[index % len(kinds)])
         print(f"corpus: {name} (counter {counter})")
     corpus.control("largest")
 
