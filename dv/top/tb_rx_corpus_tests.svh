@@ -6,6 +6,40 @@ localparam int CORPUS_EPOCH = 8'h2C;
 localparam longint unsigned CORPUS_REJECT_BASE = 64'h0000_0045_0000_0000;
 localparam longint unsigned CORPUS_REJECT_SPAN = 64'h0000_0000_0100_0000;
 
+// Counters that a receive check moves, in the specification's order
+localparam int CORPUS_DROPS = 11;
+localparam int CORPUS_DROP_COUNTER[CORPUS_DROPS] = '{
+    CNT_RX_BAD_FCS,
+    CNT_RX_BAD_LENGTH,
+    CNT_RX_BAD_ETH,
+    CNT_RX_BAD_IP,
+    CNT_RX_BAD_IP_CSUM,
+    CNT_RX_BAD_UDP,
+    CNT_RX_BAD_TRANSPORT,
+    CNT_RX_BAD_SOURCE,
+    CNT_RX_PEER_DOWN,
+    CNT_RX_BAD_EPOCH,
+    CNT_RX_BAD_RECORDS
+};
+
+function automatic string counter_name(int index);
+  case (index)
+    CNT_RX_BAD_FCS: return "RX_BAD_FCS";
+    CNT_RX_BAD_LENGTH: return "RX_BAD_LENGTH";
+    CNT_RX_BAD_ETH: return "RX_BAD_ETH";
+    CNT_RX_BAD_IP: return "RX_BAD_IP";
+    CNT_RX_BAD_IP_CSUM: return "RX_BAD_IP_CSUM";
+    CNT_RX_BAD_UDP: return "RX_BAD_UDP";
+    CNT_RX_BAD_TRANSPORT: return "RX_BAD_TRANSPORT";
+    CNT_RX_BAD_SOURCE: return "RX_BAD_SOURCE";
+    CNT_RX_PEER_DOWN: return "RX_PEER_DOWN";
+    CNT_RX_BAD_EPOCH: return "RX_BAD_EPOCH";
+    CNT_RX_BAD_RECORDS: return "RX_BAD_RECORDS";
+    CNT_RX_FRAMES: return "RX_FRAMES";
+    default: return $sformatf("counter %0d", index);
+  endcase
+endfunction
+
 string corpus_name[$];
 int corpus_counter[$];
 string corpus_flags[$];
@@ -83,10 +117,13 @@ endfunction
 task automatic test_rx_corpus();
   string path;
   int expected[NUM_COUNTERS];
+  int counts_before[NUM_COUNTERS];
+  int counts_after[NUM_COUNTERS];
   int malformed = 0;
   int valid_requests = 0;
   int next_psn;
   int injected_before;
+  int delivered_before;
   int ack_psn;
   int waited;
   bit in_flight;
@@ -123,9 +160,9 @@ task automatic test_rx_corpus();
       malformed++;
     end
   end
-  foreach (expected[c])
-    if (c <= CNT_RX_BAD_LENGTH || c == CNT_RX_PEER_DOWN)
-      check(expected[c] > 0, $sformatf("the corpus has a frame for counter %0d", c));
+  foreach (CORPUS_DROP_COUNTER[d])
+    check(expected[CORPUS_DROP_COUNTER[d]] > 0, $sformatf(
+          "the corpus has a frame for %s", counter_name(CORPUS_DROP_COUNTER[d])));
   $display("[%0t] rx_corpus: %0d malformed frames, %0d scratch bytes, drops expected %p", $time,
            malformed, scratch.size(), expected);
 
@@ -138,7 +175,9 @@ task automatic test_rx_corpus();
   net.sink_macs.push_back(node_mac(CORPUS_PHANTOM));
   foreach (scratch[addr]) model.backdoor(0, addr, ~scratch[addr]);
   clear_all_counters();
+  hosts[0].read_counters(counts_before);
   injected_before = net.injected[0];
+  delivered_before = net.rx_delivered[0];
   next_psn = net.open_psn;
 
   // Inject between switch frames, posting a batch of traffic every 30 frames
@@ -205,10 +244,25 @@ task automatic test_rx_corpus();
   check(reject_lines == 0, $sformatf(
         "no write from a rejected frame (%0d lines written)", reject_lines));
 
-  // Finish the traffic, then compare every counter
+  // Finish the traffic and compare the moves of the receive counters
   finish_episode("rx_corpus");
-  for (int c = 0; c < NUM_COUNTERS; c++)
-    if (c <= CNT_RX_BAD_LENGTH || c == CNT_RX_PEER_DOWN) counter_expect[0][c] = expected[c];
+  hosts[0].read_counters(counts_after);
+  foreach (CORPUS_DROP_COUNTER[d]) begin
+    int c = CORPUS_DROP_COUNTER[d];
+    $display("[%0t] rx_corpus: %-16s moved %0d, expected %0d", $time, counter_name(c),
+             counts_after[c] - counts_before[c], expected[c]);
+    check(counts_after[c] - counts_before[c] == expected[c], $sformatf(
+          "%s moved by its %0d corpus frames", counter_name(c), expected[c]));
+  end
+  expected[CNT_RX_FRAMES] = net.rx_delivered[0] - delivered_before - malformed;
+  $display("[%0t] rx_corpus: %-16s moved %0d, expected %0d", $time, counter_name(CNT_RX_FRAMES),
+           counts_after[CNT_RX_FRAMES] - counts_before[CNT_RX_FRAMES], expected[CNT_RX_FRAMES]);
+  check(counts_after[CNT_RX_FRAMES] - counts_before[CNT_RX_FRAMES] == expected[CNT_RX_FRAMES],
+        "RX_FRAMES moved by the frames delivered less the malformed ones");
+
+  // Compare every counter of both engines with the bench's own count
+  foreach (CORPUS_DROP_COUNTER[d])
+    counter_expect[0][CORPUS_DROP_COUNTER[d]] = expected[CORPUS_DROP_COUNTER[d]];
   counter_expect[0][CNT_RX_FRAMES] = net.rx_delivered[0] - base_rx[0] - malformed;
   check_counters("rx_corpus");
 endtask
