@@ -1039,6 +1039,7 @@ endtask
 `include "tb_reopen_tests.svh"
 
 `include "tb_key_tests.svh"
+`include "tb_rx_corpus_tests.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1104,6 +1105,7 @@ task automatic run_test(string name);
       run_review_test(name, found);
       if (!found) run_credit_test(name, found);
       if (!found) run_reopen_test(name, found);
+      if (!found) run_rx_corpus_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
