@@ -44,6 +44,13 @@ module mr_lane #(
     input  wire [           47:0] peer_addr_mac,
     input  wire [           31:0] peer_addr_ip,
 
+    // Key table
+    input wire [   16-1:0] key_valid,
+    input wire [16*12-1:0] key_tag,
+    input wire [ 16*5-1:0] key_rights,
+    input wire [16*64-1:0] key_base,
+    input wire [16*32-1:0] key_length,
+
     // WQE image write from the fetcher
     input wire                  img_wr_valid,
     input wire [    SLOT_W-1:0] img_wr_slot,
@@ -398,6 +405,8 @@ module mr_lane #(
   wire              cls_ready;
   wire [       7:0] cls_src;
   wire [      23:0] cls_psn;
+  wire              cls_key_fail;
+  wire [       6:0] cls_key_index;
   wire              cls_rvalid;
   wire [       1:0] cls_result;
   wire              rchk_valid;
@@ -458,6 +467,11 @@ module mr_lane #(
       .cfg_rx_throttle(cfg_rx_throttle),
       .peer_up(peer_up),
       .peer_epoch(peer_epoch),
+      .key_valid(key_valid),
+      .key_tag(key_tag),
+      .key_rights(key_rights),
+      .key_base(key_base),
+      .key_length(key_length),
       .s_axis_rx_tdata(s_axis_rx_tdata),
       .s_axis_rx_tkeep(s_axis_rx_tkeep),
       .s_axis_rx_tvalid(s_axis_rx_tvalid),
@@ -468,6 +482,8 @@ module mr_lane #(
       .m_cls_ready(cls_ready),
       .m_cls_src(cls_src),
       .m_cls_psn(cls_psn),
+      .m_cls_key_fail(cls_key_fail),
+      .m_cls_key_index(cls_key_index),
       .cls_rvalid(cls_rvalid),
       .cls_result(cls_result),
       .m_rchk_valid(rchk_valid),
@@ -535,6 +551,8 @@ module mr_lane #(
       .s_cls_ready(cls_ready),
       .s_cls_src(cls_src),
       .s_cls_psn(cls_psn),
+      .s_cls_key_fail(cls_key_fail),
+      .s_cls_key_index(cls_key_index),
       .cls_rvalid(cls_rvalid),
       .cls_result(cls_result),
       .cmp_valid(cmp_valid),

@@ -5,3 +5,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/mr_engine.v" -match "*'peer_state'*"
 
 // The flop limit of the RAM wrappers matters only when synthesis maps macros
 lint_off -rule UNUSEDPARAM -file "*/mr_ram_1r1w*.v" -match "*FLOP_MAX_BITS*"
+
+// The first failing record index reaches the window for the NAK, which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*/mr_rx_window.v" -match "*'s_cls_key_index'*"

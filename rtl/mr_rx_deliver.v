@@ -4,7 +4,7 @@ module mr_rx_deliver #(
     parameter integer PTR_W = 9,
     parameter integer BEAT_W = 7,
     parameter integer CF_ADDR_W = 5,
-    parameter integer CF_W = 143 + BEAT_W
+    parameter integer CF_W = 151 + BEAT_W
 ) (
     input wire clk,
     input wire rst,
@@ -23,6 +23,8 @@ module mr_rx_deliver #(
     input  wire        m_cls_ready,
     output wire [ 7:0] m_cls_src,
     output wire [23:0] m_cls_psn,
+    output wire        m_cls_key_fail,
+    output wire [ 6:0] m_cls_key_index,
     input  wire        cls_rvalid,
     input  wire [ 1:0] cls_result,
 
@@ -130,14 +132,18 @@ module mr_rx_deliver #(
   );
 
   // Send ACK fields and the window or descriptor check
-  wire [         1:0] cf_type = cf_data[CF_W-1-:2];
-  wire [         7:0] cf_src = cf_data[CF_W-3-:8];
-  wire [        23:0] cf_psn = cf_data[CF_W-11-:24];
-  wire [        23:0] cf_ack_psn = cf_data[CF_W-35-:24];
-  wire [        63:0] cf_sack = cf_data[CF_W-59-:64];
-  wire                cf_throttle = cf_data[CF_W-123];
-  wire [         6:0] cf_records = cf_data[CF_W-124-:7];
-  wire [        12:0] cf_bytes = cf_data[CF_W-131-:13];
+  localparam integer HF = CF_W - 8;
+
+  wire                cf_key_fail = cf_data[CF_W-1];
+  wire [         6:0] cf_key_index = cf_data[CF_W-2-:7];
+  wire [         1:0] cf_type = cf_data[HF-1-:2];
+  wire [         7:0] cf_src = cf_data[HF-3-:8];
+  wire [        23:0] cf_psn = cf_data[HF-11-:24];
+  wire [        23:0] cf_ack_psn = cf_data[HF-35-:24];
+  wire [        63:0] cf_sack = cf_data[HF-59-:64];
+  wire                cf_throttle = cf_data[HF-123];
+  wire [         6:0] cf_records = cf_data[HF-124-:7];
+  wire [        12:0] cf_bytes = cf_data[HF-131-:13];
   wire [  BEAT_W-1:0] cf_rows = cf_data[BEAT_W-1:0];
 
   reg                 ack_done_reg;
@@ -191,6 +197,8 @@ module mr_rx_deliver #(
   assign m_ack_nak_psn = 24'd0;
   assign m_cls_src = cf_src;
   assign m_cls_psn = cf_psn;
+  assign m_cls_key_fail = cf_key_fail;
+  assign m_cls_key_index = cf_key_index;
   assign m_rchk_peer = cf_src;
   assign m_rchk_psn = cf_psn;
 
@@ -237,7 +245,7 @@ module mr_rx_deliver #(
   );
 
   // Queue frames waiting for their result
-  localparam integer PF_W = 2 + 8 + 24 + 7 + 13 + BEAT_W;
+  localparam integer PF_W = 1 + 2 + 8 + 24 + 7 + 13 + BEAT_W;
 
   wire               pf_valid;
   wire               pf_pop;
@@ -253,18 +261,19 @@ module mr_rx_deliver #(
       .rst(rst),
       .s_valid(cf_pop),
       .s_ready(pf_ready),
-      .s_data({cf_type, cf_src, cf_psn, cf_records, cf_bytes, cf_rows}),
+      .s_data({cf_key_fail, cf_type, cf_src, cf_psn, cf_records, cf_bytes, cf_rows}),
       .m_valid(pf_valid),
       .m_ready(pf_pop),
       .m_data(pf_data),
       .count(pf_count)
   );
 
-  wire [1:0] pf_type = pf_data[PF_W-1-:2];
-  wire [7:0] pf_src = pf_data[PF_W-3-:8];
-  wire [23:0] pf_psn = pf_data[PF_W-11-:24];
-  wire [6:0] pf_records = pf_data[PF_W-35-:7];
-  wire [12:0] pf_bytes = pf_data[PF_W-42-:13];
+  wire pf_key_fail = pf_data[PF_W-1];
+  wire [1:0] pf_type = pf_data[PF_W-2-:2];
+  wire [7:0] pf_src = pf_data[PF_W-4-:8];
+  wire [23:0] pf_psn = pf_data[PF_W-12-:24];
+  wire [6:0] pf_records = pf_data[PF_W-36-:7];
+  wire [12:0] pf_bytes = pf_data[PF_W-43-:13];
   wire [BEAT_W-1:0] pf_rows = pf_data[BEAT_W-1:0];
 
   // Keep or skip the oldest frame
@@ -283,8 +292,9 @@ module mr_rx_deliver #(
   wire pf_is_req = (pf_type == TYPE_REQ);
   wire pf_is_resp = (pf_type == TYPE_RESP);
   wire pf_result_ready = pf_is_req ? cls_res_valid : pf_is_resp ? rchk_res_valid : 1'b1;
-  wire pf_keep = pf_is_req ? ((cls_res == MR_CLS_ACCEPT) || (cls_res == MR_CLS_DUPLICATE)) :
-      pf_is_resp ? rchk_res : 1'b0;
+  wire pf_refused = pf_is_req && (cls_res == MR_CLS_ACCEPT) && pf_key_fail;
+  wire pf_keep = pf_is_req ? (((cls_res == MR_CLS_ACCEPT) && !pf_key_fail) ||
+      (cls_res == MR_CLS_DUPLICATE)) : pf_is_resp ? rchk_res : 1'b0;
 
   wire out_fire = out_valid_reg && (out_resp_reg ? m_resp_ready : m_req_ready);
   wire reader_idle = (rows_left_reg == {BEAT_W{1'b0}});
@@ -419,6 +429,7 @@ module mr_rx_deliver #(
         default: cls_cnt = 32'd0;
       endcase
     end
+    cls_cnt[MR_CNT_RX_KEY_FAIL] = take && pf_refused;
   end
 
 

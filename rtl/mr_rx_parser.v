@@ -18,6 +18,13 @@ module mr_rx_parser #(
     input wire [  NUM_PEERS-1:0] peer_up,
     input wire [8*NUM_PEERS-1:0] peer_epoch,
 
+    // Key table
+    input wire [   16-1:0] key_valid,
+    input wire [16*12-1:0] key_tag,
+    input wire [ 16*5-1:0] key_rights,
+    input wire [16*64-1:0] key_base,
+    input wire [16*32-1:0] key_length,
+
     // MAC stream
     input  wire [  DATA_W-1:0] s_axis_rx_tdata,
     input  wire [DATA_W/8-1:0] s_axis_rx_tkeep,
@@ -31,6 +38,8 @@ module mr_rx_parser #(
     input  wire        m_cls_ready,
     output wire [ 7:0] m_cls_src,
     output wire [23:0] m_cls_psn,
+    output wire        m_cls_key_fail,
+    output wire [ 6:0] m_cls_key_index,
     input  wire        cls_rvalid,
     input  wire [ 1:0] cls_result,
 
@@ -168,6 +177,8 @@ module mr_rx_parser #(
   wire [3:0] frame_type;
   wire [8:0] walk_count;
   wire       walk_bad;
+  wire       walk_key_fail;
+  wire [6:0] walk_key_index;
 
   mr_rx_walk #(
       .DATA_W(DATA_W)
@@ -180,8 +191,15 @@ module mr_rx_parser #(
       .s_data(d1_data_reg),
       .s_last_bytes(d1_bytes_reg),
       .frame_type(frame_type),
+      .key_valid(key_valid),
+      .key_tag(key_tag),
+      .key_rights(key_rights),
+      .key_base(key_base),
+      .key_length(key_length),
       .rec_count(walk_count),
-      .rec_bad(walk_bad)
+      .rec_bad(walk_bad),
+      .key_fail(walk_key_fail),
+      .key_index(walk_key_index)
   );
 
   // Check the header, lengths and records
@@ -230,6 +248,18 @@ module mr_rx_parser #(
   wire             frame_commit = verdict_valid && verdict_commit;
   wire             frame_drop = verdict_valid && !verdict_commit;
 
+  // Attach the key result to the committed frame. The key checks of a last
+  // beat settle exactly when its verdict is valid, and hold until the next
+  // frame's first body beat is checked. A frame without a body keeps the
+  // result of an earlier frame, so its flag is cleared.
+  localparam integer KEY_W = 1 + 7;
+  localparam integer DF_W = KEY_W + CF_W;
+
+  wire frame_has_body = (verdict_rows != {BEAT_W{1'b0}});
+  wire [DF_W-1:0] commit_desc = {
+    walk_key_fail && frame_has_body, walk_key_index, verdict_desc
+  };
+
   // Move the buffer pointers
   reg  [PTR_W-1:0] wr_ptr_reg;
   reg  [PTR_W-1:0] commit_ptr_reg;
@@ -276,12 +306,12 @@ module mr_rx_parser #(
       .PTR_W(PTR_W),
       .BEAT_W(BEAT_W),
       .CF_ADDR_W(CF_ADDR_W),
-      .CF_W(CF_W)
+      .CF_W(DF_W)
   ) u_deliver (
       .clk(clk),
       .rst(rst),
       .s_commit_valid(frame_commit),
-      .s_commit_desc(verdict_desc),
+      .s_commit_desc(commit_desc),
       .commit_count(commit_count),
       .buf_rd_en(buf_rd_en),
       .rd_ptr(rd_ptr),
@@ -290,6 +320,8 @@ module mr_rx_parser #(
       .m_cls_ready(m_cls_ready),
       .m_cls_src(m_cls_src),
       .m_cls_psn(m_cls_psn),
+      .m_cls_key_fail(m_cls_key_fail),
+      .m_cls_key_index(m_cls_key_index),
       .cls_rvalid(cls_rvalid),
       .cls_result(cls_result),
       .m_rchk_valid(m_rchk_valid),

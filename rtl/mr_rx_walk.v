@@ -13,9 +13,18 @@ module mr_rx_walk #(
     input wire [       6:0] s_last_bytes,
     input wire [       3:0] frame_type,
 
+    // Key table
+    input wire [   16-1:0] key_valid,
+    input wire [16*12-1:0] key_tag,
+    input wire [ 16*5-1:0] key_rights,
+    input wire [16*64-1:0] key_base,
+    input wire [16*32-1:0] key_length,
+
     // Walk result
     output wire [8:0] rec_count,
-    output wire       rec_bad
+    output wire       rec_bad,
+    output wire       key_fail,
+    output wire [6:0] key_index
 );
   `include "mr_defs.vh"
 
@@ -30,6 +39,9 @@ module mr_rx_walk #(
   reg     [GRANULES*POS_W-1:0] next_pos;
   reg     [      GRANULES-1:0] op_bad;
   reg     [      GRANULES-1:0] present;
+  reg     [     GRANULES*5-1:0] right;
+  reg     [      GRANULES-1:0] misaligned;
+  reg     [    GRANULES*13-1:0] access_length;
   reg     [         POS_W-1:0] size;
   reg     [               3:0] opcode;
   reg     [               7:0] pad_units;
@@ -47,18 +59,28 @@ module mr_rx_walk #(
       atomic_bad = ({s_data[128*g+:4], s_data[128*g+8+:8]} != ATOMIC_LENGTH_M1);
       op_bad[g] = 1'b1;
       size = {{(POS_W - 1) {1'b0}}, 1'b1};
+      right[g*5+:5] = 5'd0;
+      misaligned[g] = 1'b0;
+      access_length[g*13+:13] = {1'b0, s_data[128*g+:4], s_data[128*g+8+:8]} + 13'd1;
       if (frame_type == MR_FT_REQ) begin
         case (opcode)
           MR_OP_PUT: begin
             op_bad[g] = 1'b0;
             size = {1'b0, pad_units} + TWO;
+            right[g*5+:5] = 5'd1 << MR_ACC_REMOTE_WRITE;
           end
-          MR_OP_GET: op_bad[g] = 1'b0;
+          MR_OP_GET: begin
+            op_bad[g] = 1'b0;
+            right[g*5+:5] = 5'd1 << MR_ACC_REMOTE_READ;
+          end
           MR_OP_FADD, MR_OP_CAS: begin
             op_bad[g] = atomic_bad;
             size = TWO;
+            right[g*5+:5] = 5'd1 << MR_ACC_REMOTE_ATOMIC;
+            misaligned[g] = (s_data[128*g+120+:3] != 3'd0);
+            access_length[g*13+:13] = 13'd8;
           end
-          default:   op_bad[g] = 1'b1;
+          default: op_bad[g] = 1'b1;
         endcase
       end else if (frame_type == MR_FT_RESP) begin
         case (opcode)
@@ -86,6 +108,12 @@ module mr_rx_walk #(
   reg [GRANULES*POS_W-1:0] w_next_pos_reg;
   reg [      GRANULES-1:0] w_op_bad_reg;
   reg [      GRANULES-1:0] w_present_reg;
+  reg                      w_req_reg;
+  reg [   GRANULES*16-1:0] w_key_reg;
+  reg [   GRANULES*64-1:0] w_addr_reg;
+  reg [   GRANULES*13-1:0] w_length_reg;
+  reg [    GRANULES*5-1:0] w_right_reg;
+  reg [      GRANULES-1:0] w_misaligned_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -100,6 +128,23 @@ module mr_rx_walk #(
     w_next_pos_reg <= next_pos;
     w_op_bad_reg   <= op_bad;
     w_present_reg  <= present;
+    w_req_reg      <= (frame_type == MR_FT_REQ);
+    w_length_reg   <= access_length;
+    w_right_reg    <= right;
+    w_misaligned_reg <= misaligned;
+    for (g = 0; g < GRANULES; g = g + 1) begin
+      w_key_reg[g*16+:16] <= {s_data[128*g+16+:8], s_data[128*g+24+:8]};
+      w_addr_reg[g*64+:64] <= {
+        s_data[128*g+64+:8],
+        s_data[128*g+72+:8],
+        s_data[128*g+80+:8],
+        s_data[128*g+88+:8],
+        s_data[128*g+96+:8],
+        s_data[128*g+104+:8],
+        s_data[128*g+112+:8],
+        s_data[128*g+120+:8]
+      };
+    end
   end
 
   // Follow the header chain through the beat
@@ -111,6 +156,8 @@ module mr_rx_walk #(
   reg     [CNT_W-1:0] found;
   reg                 bad;
   reg     [      1:0] slot;
+  reg     [   GRANULES-1:0] header;
+  reg     [GRANULES*7-1:0] header_index;
   integer             k;
 
   always @* begin
@@ -118,9 +165,13 @@ module mr_rx_walk #(
     found = w_first_reg ? {CNT_W{1'b0}} : walk_count_reg;
     bad   = w_first_reg ? 1'b0 : walk_bad_reg;
     slot  = 2'd0;
+    header = {GRANULES{1'b0}};
+    header_index = {(GRANULES * 7) {1'b0}};
     for (k = 0; k < GRANULES; k = k + 1) begin
       slot = pos[1:0];
       if ((pos < GRANULES_B) && w_present_reg[slot]) begin
+        header[slot] = 1'b1;
+        header_index[slot*7+:7] = found[6:0];
         found = found + 1'b1;
         bad   = bad | w_op_bad_reg[slot];
         pos   = w_next_pos_reg[slot*POS_W+:POS_W];
@@ -143,7 +194,94 @@ module mr_rx_walk #(
     end
   end
 
+  // Check the remote key of every granule, as if it held a record header
+  wire [GRANULES-1:0] key_done;
+  wire [GRANULES-1:0] key_pass;
+  wire [GRANULES-1:0] key_misaligned;
+
+  genvar c;
+  generate
+    for (c = 0; c < GRANULES; c = c + 1) begin : g_key
+      mr_key_check #(
+          .USER_W(1)
+      ) u_key_check (
+          .clk(clk),
+          .rst(rst),
+          .key_valid(key_valid),
+          .key_tag(key_tag),
+          .key_rights(key_rights),
+          .key_base(key_base),
+          .key_length(key_length),
+          .s_valid(w_valid_reg),
+          .s_key(w_key_reg[c*16+:16]),
+          .s_addr(w_addr_reg[c*64+:64]),
+          .s_length(w_length_reg[c*13+:13]),
+          .s_right(w_right_reg[c*5+:5]),
+          .s_user(w_misaligned_reg[c]),
+          .m_valid(key_done[c]),
+          .m_pass(key_pass[c]),
+          .m_user(key_misaligned[c])
+      );
+    end
+  endgenerate
+
+  // Delay the header slots by the key check latency
+  reg [     GRANULES-1:0] h1_header_reg;
+  reg [   GRANULES*7-1:0] h1_index_reg;
+  reg                     h1_first_reg;
+  reg                     h1_req_reg;
+  reg [     GRANULES-1:0] h2_header_reg;
+  reg [   GRANULES*7-1:0] h2_index_reg;
+  reg                     h2_first_reg;
+  reg                     h2_req_reg;
+
+  always @(posedge clk) begin
+    h1_header_reg <= header;
+    h1_index_reg  <= header_index;
+    h1_first_reg  <= w_first_reg;
+    h1_req_reg    <= w_req_reg;
+    h2_header_reg <= h1_header_reg;
+    h2_index_reg  <= h1_index_reg;
+    h2_first_reg  <= h1_first_reg;
+    h2_req_reg    <= h1_req_reg;
+  end
+
+  // Keep the first failing record of the frame
+  reg [GRANULES-1:0] record_fail;
+  reg                beat_fail;
+  reg [         6:0] beat_index;
+  integer            f;
+
+  always @* begin
+    record_fail = h2_header_reg & (~key_pass | key_misaligned) & {GRANULES{h2_req_reg}};
+    beat_fail   = |record_fail;
+    beat_index  = 7'd0;
+    for (f = GRANULES - 1; f >= 0; f = f - 1) begin
+      if (record_fail[f]) beat_index = h2_index_reg[f*7+:7];
+    end
+  end
+
+  reg       key_fail_reg;
+  reg [6:0] key_index_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      key_fail_reg  <= 1'b0;
+      key_index_reg <= 7'd0;
+    end else if (key_done[0]) begin
+      if (h2_first_reg || !key_fail_reg) begin
+        key_fail_reg  <= beat_fail;
+        key_index_reg <= beat_index;
+      end
+    end
+  end
+
   assign rec_count = walk_count_reg;
   assign rec_bad   = walk_bad_reg;
+  assign key_fail  = key_fail_reg;
+  assign key_index = key_index_reg;
+
+  // Only one check's valid paces the walk
+  wire unused_done = ^key_done;
 
 endmodule

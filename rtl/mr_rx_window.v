@@ -14,6 +14,8 @@ module mr_rx_window #(
     output wire        s_cls_ready,
     input  wire [ 7:0] s_cls_src,
     input  wire [23:0] s_cls_psn,
+    input  wire        s_cls_key_fail,
+    input  wire [ 6:0] s_cls_key_index,
     output wire        cls_rvalid,
     output wire [ 1:0] cls_result,
 
@@ -72,6 +74,7 @@ module mr_rx_window #(
   reg [MR_PSN_W-IDX_W-1:0] p1_dist_hi_reg;
   reg p1_rcv_reg;
   reg p1_cpl_reg;
+  reg p1_key_fail_reg;
 
   wire [SRC_W-1:0] cls_src = s_cls_src[SRC_W-1:0];
   wire [IDX_W-1:0] cls_idx = s_cls_psn[IDX_W-1:0];
@@ -88,7 +91,9 @@ module mr_rx_window #(
   wire p1_in_window = (p1_dist_hi_reg == 0);
   wire p1_behind = &p1_dist_hi_reg;
   wire p1_open_hit = peer_open_valid && (open_src == p1_src_reg);
-  wire p1_accept = p1_valid_reg && p1_in_window && !p1_cpl_reg && !p1_rcv_reg;
+  // A new frame refused by a key check is classified as new but never marked
+  wire p1_accept = p1_valid_reg && p1_in_window && !p1_cpl_reg && !p1_rcv_reg &&
+      !p1_key_fail_reg;
   reg [1:0] p1_result;
 
   always @* begin
@@ -117,6 +122,7 @@ module mr_rx_window #(
     p1_dist_hi_reg <= cls_dist[MR_PSN_W-1:IDX_W];
     p1_rcv_reg <= cls_rcv_raw || cls_fwd;
     p1_cpl_reg <= cls_cpl_raw;
+    p1_key_fail_reg <= s_cls_key_fail;
   end
 
   reg       cls_rvalid_reg;

@@ -1,6 +1,7 @@
 +incdir+${MR_ROOT}/rtl
 ${MR_ROOT}/rtl/mr_ram_1r1w.v
 ${MR_ROOT}/rtl/mr_fifo.v
+${MR_ROOT}/rtl/mr_key_check.v
 ${MR_ROOT}/rtl/mr_rx_walk.v
 ${MR_ROOT}/rtl/mr_rx_deliver.v
 ${MR_ROOT}/rtl/mr_rx_check.v
