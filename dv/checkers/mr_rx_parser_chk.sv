@@ -15,7 +15,7 @@ module mr_rx_parser_chk #(
 
     input logic m_cls_valid,
     input logic m_cls_ready,
-    input logic [31:0] m_cls_payload,
+    input logic [39:0] m_cls_payload,
     input logic m_rchk_valid,
     input logic m_rchk_ready,
     input logic [31:0] m_rchk_payload,
@@ -51,7 +51,7 @@ module mr_rx_parser_chk #(
     input logic bf_ready
 );
 
-  localparam logic [31:0] PARSER_COUNTERS = 32'h0038_1FFF;
+  localparam logic [31:0] PARSER_COUNTERS = 32'h003A_1FFF;
   localparam logic [31:0] FRAME_OUTCOMES = 32'h0038_03FF | (32'h1 << 21);
 
   default clocking cb @(posedge clk);
@@ -137,7 +137,7 @@ bind mr_rx_parser mr_rx_parser_chk #(
     .s_axis_rx_tlast(s_axis_rx_tlast),
     .m_cls_valid(m_cls_valid),
     .m_cls_ready(m_cls_ready),
-    .m_cls_payload({m_cls_src, m_cls_psn}),
+    .m_cls_payload({m_cls_key_fail, m_cls_key_index, m_cls_src, m_cls_psn}),
     .m_rchk_valid(m_rchk_valid),
     .m_rchk_ready(m_rchk_ready),
     .m_rchk_payload({m_rchk_peer, m_rchk_psn}),

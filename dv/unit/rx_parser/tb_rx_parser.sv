@@ -23,6 +23,7 @@ module tb_rx_parser #(
   localparam int C_DUP_REQ = 10;
   localparam int C_EXECUTING = 11;
   localparam int C_OUT_OF_WINDOW = 12;
+  localparam int C_KEY_FAIL = 17;
   localparam int C_WRONG_LANE = 19;
   localparam int C_PEER_DOWN = 20;
   localparam int C_FRAMES = 21;
@@ -67,6 +68,8 @@ module tb_rx_parser #(
   logic cls_valid, cls_ready;
   logic [7:0] cls_src;
   logic [23:0] cls_psn;
+  logic cls_key_fail;
+  logic [6:0] cls_key_index;
   logic cls_rvalid = 1'b0;
   logic [1:0] cls_result = '0;
   logic rchk_valid, rchk_ready;
@@ -100,6 +103,48 @@ module tb_rx_parser #(
   logic rx_idle;
   logic [31:0] cnt_inc;
 
+  // Key table, rights [2] remote read, [3] remote write, [4] remote atomic
+  localparam int R_READ = 2;
+  localparam int R_WRITE = 3;
+  localparam int R_ATOMIC = 4;
+  localparam bit [11:0] GOOD_TAG = 12'h123;
+  localparam bit [63:0] GOOD_BASE = 64'h0000_0100_0000_0000;
+  localparam int KEY_WINDOWS = 9;
+
+  logic [15:0] key_valid;
+  logic [16*12-1:0] key_tag;
+  logic [16*5-1:0] key_rights;
+  logic [16*64-1:0] key_base;
+  logic [16*32-1:0] key_length;
+
+  task automatic set_window(int w, bit valid, bit [11:0] tag, bit [63:0] base, bit [31:0] length,
+                            bit [4:0] rights);
+    key_valid[w] = valid;
+    key_tag[w*12+:12] = tag;
+    key_base[w*64+:64] = base;
+    key_length[w*32+:32] = length;
+    key_rights[w*5+:5] = rights;
+  endtask
+
+  // Windows with every kind of edge: one right only, the end of the address
+  // space, invalid, empty, local rights only, past 2^64, across a 2^32 line
+  initial begin
+    key_valid = '0;
+    key_tag = '0;
+    key_rights = '0;
+    key_base = '0;
+    key_length = '0;
+    set_window(0, 1'b1, GOOD_TAG, GOOD_BASE, 32'h0100_0000, 5'b11100);
+    set_window(1, 1'b1, 12'h456, 64'h2000, 32'h1000, 5'b01000);
+    set_window(2, 1'b1, 12'h789, 64'hFFFF_FFFF_FFFF_F000, 32'h1000, 5'b10100);
+    set_window(3, 1'b0, 12'h0AB, 64'h0, 32'hFFFF_FFFF, 5'b11111);
+    set_window(4, 1'b1, 12'h0CD, 64'h4000, 32'h0, 5'b11111);
+    set_window(5, 1'b1, 12'h0EF, 64'h8000_0000, 32'hFFFF_FFFF, 5'b00011);
+    set_window(6, 1'b1, 12'h111, 64'hFFFF_FFFF_FFFF_F800, 32'h1000, 5'b11111);
+    set_window(7, 1'b1, 12'h222, 64'h0000_0001_FFFF_FF00, 32'h200, 5'b11111);
+    set_window(8, 1'b1, 12'h333, 64'h0000_0000_7FFF_FFF8, 32'h10, 5'b10000);
+  end
+
   mr_rx_parser #(
       .DATA_W(DATA_W),
       .NUM_PEERS(NUM_PEERS),
@@ -116,6 +161,11 @@ module tb_rx_parser #(
       .cfg_rx_throttle(cfg_rx_throttle),
       .peer_up(peer_up),
       .peer_epoch(peer_epoch),
+      .key_valid(key_valid),
+      .key_tag(key_tag),
+      .key_rights(key_rights),
+      .key_base(key_base),
+      .key_length(key_length),
       .s_axis_rx_tdata(rx_tdata),
       .s_axis_rx_tkeep(rx_tkeep),
       .s_axis_rx_tvalid(rx_tvalid),
@@ -126,6 +176,8 @@ module tb_rx_parser #(
       .m_cls_ready(cls_ready),
       .m_cls_src(cls_src),
       .m_cls_psn(cls_psn),
+      .m_cls_key_fail(cls_key_fail),
+      .m_cls_key_index(cls_key_index),
       .cls_rvalid(cls_rvalid),
       .cls_result(cls_result),
       .m_rchk_valid(rchk_valid),
@@ -194,12 +246,27 @@ module tb_rx_parser #(
     int reason;
     bit [1:0] cls;
     bit rchk;
+    bit key_fail;
+    int key_index;
   endclass
 
   typedef struct {
     int kind;
     int length;
   } rec_t;
+
+  typedef struct {
+    bit [15:0] key;
+    bit [63:0] addr;
+  } rkey_t;
+
+  // A key and address that pass for any record of up to 4,096 bytes
+  function automatic rkey_t good_key();
+    rkey_t k;
+    k.key  = {GOOD_TAG, 4'd0};
+    k.addr = GOOD_BASE + ($urandom_range(0, 1 << 20) & ~32'd7);
+    return k;
+  endfunction
 
   function automatic bit [15:0] ip_csum(bytes_t f);
     int unsigned sum = 0;
@@ -221,7 +288,8 @@ module tb_rx_parser #(
     put_be(f, 24, 2, ip_csum(f));
   endfunction
 
-  function automatic bytes_t build(int ftype, int src, int psn, rec_t recs[$], int nrec_field = -1);
+  function automatic bytes_t build(int ftype, int src, int psn, rec_t recs[$], int nrec_field = -1,
+                                   rkey_t keys[$] = {});
     bytes_t f;
     src = on_lane(src);
     for (int i = 0; i < 64; i++) f.push_back(8'h00);
@@ -251,6 +319,11 @@ module tb_rx_parser #(
       for (int i = 0; i < 16; i++) f.push_back($urandom_range(0, 255));
       f[hdr_at]   = {recs[r].kind[3:0], 4'((recs[r].length - 1) >> 8)};
       f[hdr_at+1] = (recs[r].length - 1) & 8'hFF;
+      begin
+        rkey_t k = (r < keys.size()) ? keys[r] : good_key();
+        put_be(f, hdr_at + 2, 2, k.key);
+        put_be(f, hdr_at + 8, 8, k.addr);
+      end
       if (recs[r].kind == OP_FADD || recs[r].kind == OP_CAS) data_bytes = 16;
       else if (recs[r].kind == OP_PUT && ftype == FT_REQ) data_bytes = recs[r].length;
       else if (recs[r].kind == OP_GET && ftype == FT_RESP) data_bytes = recs[r].length;
@@ -325,6 +398,44 @@ module tb_rx_parser #(
     return PASS;
   endfunction
 
+  // Apply the key table to one access
+  function automatic bit key_ok(bit [15:0] key, bit [63:0] addr, int length, int right);
+    int w = key[3:0];
+    bit [64:0] window_end;
+    bit [64:0] access_end;
+    if (!key_valid[w] || key_tag[w*12+:12] != key[15:4] || !key_rights[w*5+right]) return 1'b0;
+    window_end = {1'b0, key_base[w*64+:64]} + key_length[w*32+:32];
+    access_end = {1'b0, addr} + length;
+    if (window_end > {1'b1, 64'd0}) return 1'b0;
+    return addr >= key_base[w*64+:64] && access_end <= window_end;
+  endfunction
+
+  // Find the first REQ record that fails its key, right or alignment check
+  function automatic int spec_key_index(bytes_t f);
+    int pos = 64;
+    int index = 0;
+    if ((f[42] & 15) != FT_REQ) return -1;
+    while (pos < f.size()) begin
+      int kind = f[pos] >> 4;
+      int length = ((f[pos] & 15) << 8 | f[pos+1]) + 1;
+      bit [15:0] key = {f[pos+2], f[pos+3]};
+      bit [63:0] addr;
+      bit ok;
+      for (int i = 0; i < 8; i++) addr = {addr[55:0], f[pos+8+i]};
+      case (kind)
+        OP_PUT: ok = key_ok(key, addr, length, R_WRITE);
+        OP_GET: ok = key_ok(key, addr, length, R_READ);
+        default: ok = key_ok(key, addr, 8, R_ATOMIC) && (addr[2:0] == 3'd0);
+      endcase
+      if (!ok) return index;
+      if (kind == OP_PUT) pos += 16 + (length + 15) / 16 * 16;
+      else if (kind == OP_GET) pos += 16;
+      else pos += 32;
+      index++;
+    end
+    return -1;
+  endfunction
+
   // Predict the outputs
   bit [1:0] cls_d1;
   bit cls_v1, rchk_v1, rchk_d1;
@@ -355,11 +466,14 @@ module tb_rx_parser #(
     cnt_exp[C_FRAMES]++;
     ack_q.push_back(fr);
     if (ftype == FT_REQ) begin
+      fr.key_index = spec_key_index(fr.data);
+      fr.key_fail = (fr.key_index >= 0);
       cls_q.push_back(fr);
       if (fr.cls == CLS_EXECUTING) cnt_exp[C_EXECUTING]++;
       if (fr.cls == CLS_OUT_OF_WINDOW) cnt_exp[C_OUT_OF_WINDOW]++;
       if (fr.cls == CLS_DUPLICATE) cnt_exp[C_DUP_REQ]++;
-      if (fr.cls == CLS_ACCEPT || fr.cls == CLS_DUPLICATE) begin
+      if (fr.cls == CLS_ACCEPT && fr.key_fail) cnt_exp[C_KEY_FAIL]++;
+      if ((fr.cls == CLS_ACCEPT && !fr.key_fail) || fr.cls == CLS_DUPLICATE) begin
         req_q.push_back(fr);
         if (fr.data.size() > 64) req_body_q.push_back(fr);
       end
@@ -444,6 +558,15 @@ module tb_rx_parser #(
           checks++;
           if (cls_src !== fr.data[44] || cls_psn !== {fr.data[48], fr.data[49], fr.data[50]})
             fail("classification request fields differ");
+          if (cls_key_fail !== fr.key_fail || (fr.key_fail && cls_key_index !== fr.key_index))
+            fail($sformatf(
+                 "psn %0d: key fail %0b index %0d, expected %0b index %0d",
+                 cls_psn,
+                 cls_key_fail,
+                 cls_key_index,
+                 fr.key_fail,
+                 fr.key_index
+                 ));
           cls_v1 <= 1'b1;
           cls_d1 <= fr.cls;
         end
@@ -638,6 +761,58 @@ module tb_rx_parser #(
     fr.cls = CLS_ACCEPT;
     fr.rchk = 1'b1;
     return fr;
+  endfunction
+
+  // Pick a key and address near the edges of a window, or anywhere
+  function automatic rkey_t edge_key(int kind, int length);
+    rkey_t k;
+    int w = $urandom_range(0, KEY_WINDOWS);
+    bit [63:0] base = key_base[w*64+:64];
+    bit [63:0] size = {32'd0, key_length[w*32+:32]};
+    if (kind == OP_FADD || kind == OP_CAS) length = 8;
+    k.key = {key_tag[w*12+:12], 4'(w)};
+    if ($urandom_range(0, 9) == 0) k.key[4+$urandom_range(0, 11)] ^= 1'b1;
+    case ($urandom_range(0, 7))
+      0: k.addr = base + {$urandom} % (size + 1);
+      1: k.addr = base - 1 - $urandom_range(0, 15);
+      2: k.addr = base + size - length;
+      3: k.addr = base + size - length + 1;
+      4: k.addr = base;
+      5: k.addr = base + size;
+      6: k.addr = {$urandom, $urandom};
+      default: k.addr = base + ({$urandom} % (size / 8 + 1)) * 8;
+    endcase
+    if ((kind == OP_FADD || kind == OP_CAS) && $urandom_range(0, 3) == 0)
+      k.addr[2:0] = 3'($urandom_range(1, 7));
+    return k;
+  endfunction
+
+  function automatic frame_t keyed(int ftype, int src, int psn, rec_t recs[$], rkey_t keys[$]);
+    frame_t fr = new();
+    fr.data = build(ftype, src, psn, recs, -1, keys);
+    fr.fcs_bad = 1'b0;
+    fr.cls = CLS_ACCEPT;
+    fr.rchk = 1'b1;
+    return fr;
+  endfunction
+
+  function automatic frame_t one_keyed(int kind, int length, bit [15:0] key, bit [63:0] addr);
+    return keyed(FT_REQ, 3, 600, '{'{kind, length}}, '{'{key, addr}});
+  endfunction
+
+  // Random REQ records, about one in three keyed near a window edge
+  function automatic frame_t random_keyed(int ftype, int src, int psn, int nrec);
+    rec_t  recs[$];
+    rkey_t keys[$];
+    for (int r = 0; r < nrec; r++) begin
+      rec_t rc;
+      if (ftype == FT_REQ) rc.kind = $urandom_range(OP_PUT, OP_CAS);
+      else rc.kind = $urandom_range(OP_GET, OP_CAS);
+      rc.length = (rc.kind == OP_FADD || rc.kind == OP_CAS) ? 8 : $urandom_range(1, 300);
+      recs.push_back(rc);
+      keys.push_back($urandom_range(0, 2) == 0 ? edge_key(rc.kind, rc.length) : good_key());
+    end
+    return keyed(ftype, src, psn, recs, keys);
   endfunction
 
   // Corrupt one field per drop reason, of a short frame or of one of 4,800 bytes
@@ -961,6 +1136,106 @@ module tb_rx_parser #(
     end
     send_all();
     drain_and_check("random");
+
+    $display("rx_parser: remote key checks at the window edges");
+    gap_percent = 0;
+    ready_mode  = 1;
+    begin
+      frame_t directed[$];
+      rec_t gets[$];
+      rkey_t keys[$];
+      automatic int fails = 0;
+      directed.push_back(one_keyed(OP_PUT, 4096, {12'h456, 4'd1}, 64'h2000));
+      directed.push_back(one_keyed(OP_PUT, 4096, {12'h456, 4'd1}, 64'h2001));
+      directed.push_back(one_keyed(OP_PUT, 1, {12'h456, 4'd1}, 64'h2FFF));
+      directed.push_back(one_keyed(OP_PUT, 1, {12'h456, 4'd1}, 64'h1FFF));
+      directed.push_back(one_keyed(OP_GET, 16, {12'h456, 4'd1}, 64'h2000));
+      directed.push_back(one_keyed(OP_FADD, 8, {12'h456, 4'd1}, 64'h2000));
+      directed.push_back(one_keyed(OP_FADD, 8, {12'h789, 4'd2}, 64'hFFFF_FFFF_FFFF_FFF8));
+      directed.push_back(one_keyed(OP_GET, 4096, {12'h789, 4'd2}, 64'hFFFF_FFFF_FFFF_F000));
+      directed.push_back(one_keyed(OP_GET, 4096, {12'h789, 4'd2}, 64'hFFFF_FFFF_FFFF_F008));
+      directed.push_back(one_keyed(OP_CAS, 8, {12'h789, 4'd2}, 64'hFFFF_FFFF_FFFF_FFF4));
+      directed.push_back(one_keyed(OP_PUT, 8, {12'h789, 4'd2}, 64'hFFFF_FFFF_FFFF_F000));
+      directed.push_back(one_keyed(OP_GET, 8, {12'h0AB, 4'd3}, 64'h100));
+      directed.push_back(one_keyed(OP_GET, 1, {12'h0CD, 4'd4}, 64'h4000));
+      directed.push_back(one_keyed(OP_PUT, 8, {12'h0EF, 4'd5}, 64'h8000_0000));
+      directed.push_back(one_keyed(OP_GET, 8, {12'h111, 4'd6}, 64'hFFFF_FFFF_FFFF_F800));
+      directed.push_back(one_keyed(OP_GET, 256, {12'h222, 4'd7}, 64'h0000_0001_FFFF_FFF0));
+      directed.push_back(one_keyed(OP_PUT, 512, {12'h222, 4'd7}, 64'h0000_0001_FFFF_FF00));
+      directed.push_back(one_keyed(OP_PUT, 513, {12'h222, 4'd7}, 64'h0000_0001_FFFF_FF00));
+      directed.push_back(one_keyed(OP_FADD, 8, {12'h333, 4'd8}, 64'h7FFF_FFF8));
+      directed.push_back(one_keyed(OP_CAS, 8, {12'h333, 4'd8}, 64'h8000_0000));
+      directed.push_back(one_keyed(OP_CAS, 8, {12'h333, 4'd8}, 64'h8000_0008));
+      directed.push_back(one_keyed(OP_GET, 8, {12'h333, 4'd8}, 64'h7FFF_FFF8));
+      directed.push_back(one_keyed(OP_GET, 8, {12'h124, 4'd0}, GOOD_BASE));
+      directed.push_back(one_keyed(OP_GET, 8, {12'h123, 4'd9}, 64'h0));
+      foreach (directed[i]) begin
+        push(directed[i]);
+        if (directed[i].key_fail) fails++;
+        push(good(FT_REQ, 3, 700 + i, 0));
+      end
+      checks++;
+      if (fails != 16) fail($sformatf("%0d of the directed key frames fail the model, expected 16",
+                                      fails));
+
+      // One failing GET at every slot of four beats, then two failing GETs
+      for (int bad = 0; bad < 17; bad++) begin
+        gets.delete();
+        keys.delete();
+        for (int r = 0; r < 16; r++) begin
+          gets.push_back('{OP_GET, 64});
+          keys.push_back(good_key());
+        end
+        if (bad < 16) keys[bad].key[15:4] = 12'h0FF;
+        else begin
+          keys[5].addr = GOOD_BASE - 8;
+          keys[13].key = 16'h0;
+        end
+        fr = keyed(FT_REQ, 4, 800 + bad, gets, keys);
+        push(fr);
+        checks++;
+        if (fr.key_index != (bad < 16 ? bad : 5))
+          fail($sformatf("model gives index %0d for bad record %0d", fr.key_index, bad));
+      end
+
+      // Flags belong to REQ frames that the window accepts as new
+      for (int i = 0; i < 8; i++) begin
+        fr = one_keyed(OP_GET, 8, 16'h0, 64'h0);
+        fr.cls = i % 4;
+        push(fr);
+        fr = random_keyed(FT_RESP, 5, 900 + i, 3);
+        fr.data = build(FT_RESP, 5, 900 + i, '{'{OP_GET, 40}, '{OP_FADD, 8}}, -1,
+                        '{'{16'h0, 64'h3}, '{16'h0, 64'h5}});
+        push(fr);
+        push(one_keyed(OP_PUT, 100, 16'h0, 64'h0));
+        push(good(FT_REQ, 5, 950 + i, 0));
+        push(good(FT_ACK, 5, 0, 0));
+        push(good(FT_REQ, 5, 960 + i, 1));
+      end
+    end
+    send_all();
+    drain_and_check("key edges");
+
+    $display("rx_parser: random keys, gaps and stalls");
+    ready_mode = 0;
+    for (int i = 0; i < 400; i++) begin
+      automatic int kind = $urandom_range(0, 9);
+      if (kind < 6) fr = random_keyed(FT_REQ, $urandom_range(0, 7), i, $urandom_range(0, 9));
+      else if (kind < 8) fr = random_keyed(FT_RESP, $urandom_range(0, 7), i, $urandom_range(1, 5));
+      else fr = good(FT_REQ, $urandom_range(0, 7), i, $urandom_range(0, 2));
+      fr.cls  = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 3) : CLS_ACCEPT;
+      fr.rchk = $urandom_range(0, 1);
+      push(fr);
+      if (i % 100 == 99) begin
+        gap_percent = (gap_percent == 0) ? 20 : 0;
+        send_all();
+      end
+    end
+    send_all();
+    drain_and_check("random keys");
+    checks++;
+    if (cnt_exp[C_KEY_FAIL] < 100)
+      fail($sformatf("only %0d frames refused by a key", cnt_exp[C_KEY_FAIL]));
 
     checks++;
     if (errors == 0 && checks > 0) $display("TEST PASSED");

@@ -20,6 +20,8 @@ module tb_rx_window;
   logic s_cls_ready;
   logic [7:0] s_cls_src = '0;
   logic [23:0] s_cls_psn = '0;
+  logic s_cls_key_fail = 1'b0;
+  logic [6:0] s_cls_key_index = '0;
   logic cls_rvalid;
   logic [1:0] cls_result;
   logic cmp_valid = 1'b0;
@@ -49,6 +51,8 @@ module tb_rx_window;
       .s_cls_ready(s_cls_ready),
       .s_cls_src(s_cls_src),
       .s_cls_psn(s_cls_psn),
+      .s_cls_key_fail(s_cls_key_fail),
+      .s_cls_key_index(s_cls_key_index),
       .cls_rvalid(cls_rvalid),
       .cls_result(cls_result),
       .cmp_valid(cmp_valid),
@@ -77,14 +81,15 @@ module tb_rx_window;
     if (cycles > WATCHDOG) $fatal(1, "watchdog: no progress after %0d cycles", cycles);
   end
 
-  function automatic bit [1:0] model_classify(int src, int unsigned psn);
+  // A new frame refused by a key check is classified as new and left unmarked
+  function automatic bit [1:0] model_classify(int src, int unsigned psn, bit key_fail = 1'b0);
     int unsigned d = (psn - m_ack[src]) % PSN_MOD;
     int unsigned back = (m_ack[src] - psn) % PSN_MOD;
     int idx = psn % WIN;
     if (d < WIN && m_cpl[src][idx]) return DUPLICATE;
     if (d < WIN && m_rcv[src][idx]) return EXECUTING;
     if (d < WIN) begin
-      m_rcv[src][idx] = 1'b1;
+      if (!key_fail) m_rcv[src][idx] = 1'b1;
       return ACCEPT;
     end
     if (back >= 1 && back <= WIN) return DUPLICATE;
@@ -182,17 +187,22 @@ module tb_rx_window;
     peer_open_valid = 1'b0;
   endtask
 
-  // Back-to-back classification requests
-  task automatic classify_burst(int src[$], int unsigned psn[$]);
+  // Back-to-back classification requests, each refused by a key check when
+  // its bit of the fail list is set
+  task automatic classify_burst(int src[$], int unsigned psn[$], bit fail[$] = '{});
     for (int i = 0; i < src.size(); i++) begin
+      bit key_fail = (i < fail.size()) ? fail[i] : 1'b0;
       @(negedge clk);
       s_cls_valid = 1'b1;
       s_cls_src   = src[i][7:0];
       s_cls_psn   = psn[i][23:0];
-      expect_q.push_back(model_classify(src[i], psn[i]));
+      s_cls_key_fail = key_fail;
+      s_cls_key_index = 7'($urandom_range(0, 63));
+      expect_q.push_back(model_classify(src[i], psn[i], key_fail));
     end
     @(negedge clk);
     s_cls_valid = 1'b0;
+    s_cls_key_fail = 1'b0;
     repeat (4) @(negedge clk);
     if (expect_q.size() != 0) begin
       $error("%0d classification results missing", expect_q.size());
@@ -201,19 +211,21 @@ module tb_rx_window;
     end
   endtask
 
-  task automatic classify_one(int src, int unsigned psn, bit [1:0] want);
+  task automatic classify_one(int src, int unsigned psn, bit [1:0] want, bit key_fail = 1'b0);
     int s[$];
     int unsigned p[$];
+    bit f[$];
     bit [1:0] got;
     s.push_back(src);
     p.push_back(psn);
+    f.push_back(key_fail);
     got = model_classify_peek(src, psn);
     checks++;
     if (got !== want) begin
       $error("model gives %0d for src %0d psn %06h, spec table gives %0d", got, src, psn, want);
       errors++;
     end
-    classify_burst(s, p);
+    classify_burst(s, p, f);
   endtask
 
   function automatic bit [1:0] model_classify_peek(int src, int unsigned psn);
@@ -362,9 +374,11 @@ module tb_rx_window;
 
     $display("window: random bursts");
     for (int round = 0; round < 40; round++) begin
+      bit f[$];
       s.delete();
       p.delete();
       for (int i = 0; i < 24; i++) begin
+        f.push_back($urandom_range(0, 4) == 0);
         src = 10 + $urandom_range(0, 3);
         psn = (m_ack[src] + PSN_MOD - 300 + $urandom_range(0, 600)) % PSN_MOD;
         if ($urandom_range(0, 3) == 0 && p.size() > 0) begin
@@ -374,7 +388,7 @@ module tb_rx_window;
         s.push_back(src);
         p.push_back(psn);
       end
-      classify_burst(s, p);
+      classify_burst(s, p, f);
       pending.delete();
       for (int q = 10; q < 14; q++) begin
         for (int i = 0; i < WIN; i++) begin
@@ -390,6 +404,32 @@ module tb_rx_window;
       end
       for (int q = 10; q < 14; q++) check_ack(q);
       if (round % 10 == 9) $display("window: %0d random rounds, %0d checks", round + 1, checks);
+    end
+
+    $display("window: frames refused by a key check");
+    classify_one(29, 0, ACCEPT, 1'b1);
+    check_ack(29);
+    classify_one(29, 0, ACCEPT, 1'b1);
+    classify_one(29, 1, ACCEPT);
+    classify_one(29, 0, ACCEPT);
+    classify_one(29, 0, EXECUTING, 1'b1);
+    complete(29, 0, 0);
+    classify_one(29, 2, ACCEPT, 1'b1);
+    complete(29, 1, 0);
+    classify_one(29, 3, ACCEPT);
+    complete(29, 3, 0);
+    check_ack(29);
+    classify_one(29, 0, DUPLICATE, 1'b1);
+    classify_one(29, 2, ACCEPT, 1'b1);
+    classify_one(29, 300, OUT_OF_WINDOW, 1'b1);
+    check_ack(29);
+    classify_one(29, 2, ACCEPT);
+    complete(29, 2, 0);
+    check_ack(29);
+    checks++;
+    if (m_ack[29] != 4) begin
+      $error("model ACK PSN of src 29 is %0d, expected 4", m_ack[29]);
+      errors++;
     end
 
     $display("window: ACK requests wait for the ACK state");
