@@ -195,11 +195,16 @@ package mr_host_pkg;
       net.own_mtu[node]  = node_mtu;
       write_key(0, LOCAL_BASE, LOCAL_WINDOW_BYTES, LOCAL_KEY >> 4,
                 ACC_LOCAL_READ | ACC_LOCAL_WRITE);
+      for (int r = 0; r < REMOTE_WINDOWS; r++)
+        write_key(REMOTE_FIRST_WINDOW + r, remote_window_base(r), REMOTE_WINDOW_BYTES, REMOTE_TAG,
+                  REMOTE_RIGHTS);
+      engine_keys_known[node] = 1;
     endtask
 
     // Program a key window, the access word with its valid bit last
     task write_key(int window, bit [63:0] base, bit [31:0] length, int tag, int rights,
                    bit valid = 1);
+      engine_keys[node][window].valid = 0;
       write_reg(REG_KEYS + 32 * window + 12, 0);
       write_reg(REG_KEYS + 32 * window, base[31:0]);
       write_reg(REG_KEYS + 32 * window + 4, base[63:32]);
@@ -207,6 +212,7 @@ package mr_host_pkg;
       write_reg(REG_KEYS + 32 * window + 12,
                 (32'(valid) << 31) | (32'(rights & 'h1F) << 16) | 32'(tag & 'hFFF));
       keys[window] = '{valid, tag & 'hFFF, rights & 'h1F, base, length};
+      engine_keys[node][window] = keys[window];
     endtask
 
     task set_mtu(int value);
@@ -292,10 +298,15 @@ package mr_host_pkg;
       w.node = node;
       w.predicted = validate_wqe(w, up, mtu, w.occupied);
       if (w.predicted == ST_OK) w.predicted = lkey_status(w, keys);
+      if (!w.rkey_chosen) w.rkey = remote_key(w.raddr);
+
+      // A record refused at the peer is sent until the retry limit takes the peer DOWN
+      w.remote_refused = w.sends() && w.dest < MAX_NODES && engine_keys_known[w.dest] &&
+          !rkey_passes(w.opcode, w.rkey, w.raddr, w.length, engine_keys[w.dest]);
       if (w.fence) epoch++;
       w.epoch = epoch;
       w.allowed.delete();
-      w.allowed.push_back(w.predicted);
+      w.allowed.push_back(w.remote_refused ? ST_RETRY_EXCEEDED : w.predicted);
     endfunction
 
     task post(wqe w);

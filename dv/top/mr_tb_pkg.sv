@@ -129,6 +129,25 @@ package mr_tb_pkg;
   localparam int ACC_REMOTE_WRITE = 'h08;
   localparam int ACC_REMOTE_ATOMIC = 'h10;
 
+  // Key windows 12 to 14 give every engine's peers remote rights over the regions they write and
+  // read (targets, atomic words and lock words), one window per 2^32 bytes from TARGET_BASE.
+  // A WQE carries the key of the window over its RADDR unless a test chooses one.
+  localparam int REMOTE_FIRST_WINDOW = 12;
+  localparam int REMOTE_WINDOWS = 3;
+  localparam int REMOTE_TAG = 'h001;
+  localparam longint unsigned REMOTE_WINDOW_BYTES = 64'h8000_0000;
+  localparam int REMOTE_RIGHTS = ACC_REMOTE_READ | ACC_REMOTE_WRITE | ACC_REMOTE_ATOMIC;
+
+  function automatic longint unsigned remote_window_base(int region);
+    return TARGET_BASE + (longint'(region) << 32);
+  endfunction
+
+  function automatic int remote_key(longint unsigned raddr);
+    longint unsigned region = (raddr - TARGET_BASE) >> 32;
+    if (raddr < TARGET_BASE || region >= REMOTE_WINDOWS) region = 0;
+    return (REMOTE_TAG << 4) | (REMOTE_FIRST_WINDOW + int'(region));
+  endfunction
+
   typedef byte unsigned byte_list_t[$];
 
   // Check counting shared by every model
@@ -328,6 +347,8 @@ package mr_tb_pkg;
     int dest;
     int length;
     int rkey;
+    bit rkey_chosen;
+    bit remote_refused;
     int lkey;
     longint unsigned raddr;
     longint unsigned laddr;
@@ -470,6 +491,43 @@ package mr_tb_pkg;
     return (access_end <= window_end) ? ST_OK : ST_BAD_LKEY;
   endfunction
 
+  // Key tables as software wrote them, per engine, for the responder's checks
+  key_window_t engine_keys[MAX_NODES][NUM_KEYS];
+  bit engine_keys_known[MAX_NODES];
+
+  // The responder's check of one record: the remote right over LENGTH bytes at RADDR, and
+  // for an atomic an aligned RADDR
+  function automatic bit rkey_passes(int opcode, int rkey, longint unsigned raddr, int length,
+                                     key_window_t keys[NUM_KEYS]);
+    key_window_t k = keys[rkey & 'hF];
+    int right;
+    bit [64:0] access_end;
+    bit [64:0] window_end = 65'(k.base) + 65'(k.length);
+    case (opcode)
+      OP_PUT: right = ACC_REMOTE_WRITE;
+      OP_GET: right = ACC_REMOTE_READ;
+      default: begin
+        right  = ACC_REMOTE_ATOMIC;
+        length = 8;
+        if (raddr[2:0] != 0) return 0;
+      end
+    endcase
+    access_end = 65'(raddr) + 65'(length);
+    if (!k.valid || k.tag != ((rkey >> 4) & 'hFFF) || (k.rights & right) == 0) return 0;
+    if (raddr < k.base || window_end > 65'h1_0000_0000_0000_0000) return 0;
+    return access_end <= window_end;
+  endfunction
+
+  // A responder write of one byte lands in a window with remote write or atomic rights
+  function automatic bit remote_writable(int node, longint unsigned first, longint unsigned last);
+    for (int k = 0; k < NUM_KEYS; k++) begin
+      key_window_t w = engine_keys[node][k];
+      if (!w.valid || (w.rights & (ACC_REMOTE_WRITE | ACC_REMOTE_ATOMIC)) == 0) continue;
+      if (first >= w.base && 65'(last) < 65'(w.base) + 65'(w.length)) return 1;
+    end
+    return 0;
+  endfunction
+
   //--------------------------------------------------------------------------
   // Expected memory image: each byte holds the set of values it may have
   //--------------------------------------------------------------------------
@@ -555,7 +613,7 @@ package mr_tb_pkg;
     function void add_moves(wqe w, ref byte_move moves[$]);
       bit certain;
       if (w.opcode != OP_PUT && w.opcode != OP_GET) return;
-      if (w.predicted != ST_OK) return;
+      if (w.predicted != ST_OK || w.remote_refused) return;
       if (!w.lost && w.status_seen != ST_OK && !w.given_up()) return;
       if (w.opcode == OP_GET && !w.lost && w.given_up()) return;
       certain = !w.lost && w.status_seen == ST_OK;

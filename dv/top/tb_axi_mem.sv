@@ -94,6 +94,31 @@ module tb_axi_mem #(
     return 0;
   endfunction
 
+  // Responder writes (PUT data and atomic results) land in windows with remote write or atomic
+  // rights only. Check the strobed span of a beat at once, and byte by byte when it fails.
+  localparam int CLIENT_PUT = 0;
+  localparam int CLIENT_ATOMIC = 3;
+
+  function automatic void check_remote_write(int id, longint unsigned line, bit [63:0] strb);
+    int client = id >> 8;
+    int first = -1;
+    int last = -1;
+    int outside = 0;
+    if (client != CLIENT_PUT && client != CLIENT_ATOMIC) return;
+    if (!engine_keys_known[NODE] || strb == 0) return;
+    for (int b = 0; b < 64; b++) begin
+      if (!strb[b]) continue;
+      if (first < 0) first = b;
+      last = b;
+    end
+    if (remote_writable(NODE, line * 64 + first, line * 64 + last)) return;
+    for (int b = first; b <= last; b++)
+    if (strb[b] && !remote_writable(NODE, line * 64 + b, line * 64 + b)) outside++;
+    check(outside == 0, $sformatf(
+          "node %0d responder write (client %0d) at line %h lands %0d bytes outside every window with remote write or atomic rights",
+          NODE, client, line, outside));
+  endfunction
+
   function automatic void log_access(int kind, burst_t b);
     mem_event_t event_record;
     if (!mem_log_on[NODE]) return;
@@ -176,6 +201,7 @@ module tb_axi_mem #(
         automatic longint unsigned line = (writes[0].addr >> 6) + writes[0].done;
         automatic bit [511:0] old = memories[NODE].read_line(line);
         net.on_cq_write(NODE, line, old, w.data, w.strb);
+        check_remote_write(writes[0].id, line, w.strb);
         memories[NODE].write_line(line, w.data, w.strb, 1, cycle);
         writes[0].done++;
         check(w.last == (writes[0].done == writes[0].beats), $sformatf(
