@@ -31,7 +31,9 @@
 # Valid frames carry an ACK PSN offset of 0, which names the open PSN, the sent PSN of a
 # destination that was never sent to. Malformed frames carry an offset of 256, so their ACK
 # PSN would be counted in RX_BAD_ACK if it were ever processed. PUT records of malformed frames
-# point into a reject buffer that nothing else writes.
+# point into a reject buffer that nothing else writes. Every record carries the bench's remote
+# key of the window over its RADDR (windows 12 to 14, tag 1, one per 2^32 bytes from
+# 0x43_0000_0000), so a valid REQ passes the responder's key check.
 import sys
 
 from scapy.all import IP, UDP, Ether, Packet, Raw, bind_layers
@@ -45,6 +47,9 @@ PORT = 4791
 SCRATCH_BASE = 0x0000_0044_0000_0000
 REJECT_BASE = 0x0000_0045_0000_0000
 REJECT_STRIDE = 0x2000
+REMOTE_BASE = 0x0000_0043_0000_0000
+REMOTE_FIRST_WINDOW = 12
+REMOTE_TAG = 0x001
 ACK_OFFSET_BAD = 256
 
 # Counter indexes
@@ -111,6 +116,10 @@ def pattern(seed, length):
     return bytes((seed * 131 + i * 29 + 7) & 0xFF for i in range(length))
 
 
+def remote_key(raddr):
+    return (REMOTE_TAG << 4) | (REMOTE_FIRST_WINDOW + ((raddr - REMOTE_BASE) >> 32))
+
+
 def record(opcode, length, raddr, data=None, data_bytes=None):
     """A record header and its data, padded with zeros to 16 bytes"""
     if data is None:
@@ -122,7 +131,8 @@ def record(opcode, length, raddr, data=None, data_bytes=None):
     if data_bytes is None:
         data_bytes = (len(data) + 15) // 16 * 16
     body = data.ljust(data_bytes, b"\0")[:data_bytes]
-    return bytes(Record(opcode=opcode, length_minus_one=length - 1, raddr=raddr)) + body
+    header = Record(opcode=opcode, length_minus_one=length - 1, rkey=remote_key(raddr), raddr=raddr)
+    return bytes(header) + body
 
 
 def build(records=b"", eth=None, ip=None, udp=None, **transport):
