@@ -1040,6 +1040,7 @@ endtask
 
 `include "tb_key_tests.svh"
 `include "tb_rx_corpus_tests.svh"
+`include "tb_remote_key_tests.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1100,6 +1101,7 @@ task automatic run_test(string name);
     "retx_wrap_psn": test_retx_wrap_psn();
     "rate_loss": test_rate_loss();
     "bad_lkey": test_bad_lkey();
+    "remote_key": test_remote_key();
     default: begin
       bit found;
       run_review_test(name, found);
