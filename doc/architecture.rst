@@ -156,7 +156,8 @@ first failing check. ``cnt_wqe_error`` pulses once per failing WQE, and
 ``cnt_wqe_bad`` has one bit per status, BAD_OPCODE to BAD_LKEY, for
 counters 32 to 40.
 
-The responder will reuse ``mr_key_check`` for the record key checks.
+The RX walk reuses ``mr_key_check`` for the record key checks (see RX
+parser).
 
 Issue window (``mr_issue_window``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -485,7 +486,7 @@ Module                 Contents
                        counter events
 ``mr_rx_check``        header beat, IPv4 checksum, field and length checks,
                        and the verdict of each frame
-``mr_rx_walk``         record walk of the body
+``mr_rx_walk``         record walk of the body and the record key checks
 ``mr_rx_deliver``      committed frame queue, window and RESP checks, and
                        the output of descriptors and bodies
 =====================  =====================================================
@@ -532,6 +533,26 @@ through the beat. At the last beat the chain must end exactly at the last
 byte, on a whole granule. The walk's record count and error flag are ready
 at e3.
 
+The record key checks run beside the walk, so a frame of 64 GETs costs no
+more cycles than its beats. Each of the four granules of a beat has its own
+``mr_key_check``, fed from a register stage that holds the granule's RKEY,
+RADDR, LENGTH (8 for an atomic), right and alignment flag as if it were a
+header. The chain marks which granules are headers and the index of each,
+and these marks are delayed by the check latency to meet the results. In a
+REQ frame, a header that fails its check or is a misaligned FADD or CAS sets
+the frame's key-fail flag, and the first such header sets its record index.
+The flag and index of a frame are ready when its verdict is valid at e5, and
+they hold until the first body beat of the next frame is checked, so the
+parser appends them to the committed descriptor at that edge. A frame
+without a body would see the previous frame's flag, so its flag is cleared.
+
+``mr_rx_deliver`` passes the flag and index with the classification request.
+The window classifies a flagged frame as usual but does not mark a new one
+received. Delivery then skips a new flagged frame like a dropped one and
+counts it in RX_KEY_FAIL, while an executing, duplicate or out-of-window
+frame is handled without regard to the flag. The record index is unused
+until NAKs are built.
+
 An ACK frame with NAK code 1 passes the checks and is processed as an ACK.
 ``m_ack_nak`` stays 0, because NAKs are not acted on in this release.
 
@@ -541,7 +562,8 @@ Receive window (``mr_rx_window``)
 Per source: ACK PSN, received and completed bitmaps of 256 frames, and a
 count of accepted, uncompleted frames. ``s_cls_*`` classifies as
 doc/interface.rst states (0 accept, 1 executing, 2 duplicate, 3 out of
-window) and sets the received bit on accept; ``cls_rvalid`` rises with the
+window) and sets the received bit on accept, unless ``s_cls_key_fail`` is
+set; ``cls_rvalid`` rises with the
 result, in request order. ``cmp_*`` marks a frame completed and advances the
 ACK PSN over the completed run, clearing the bits it passes. ``ack_rd_peer``
 selects the source whose ACK PSN and SACK bitmap (completed bits of ACK PSN

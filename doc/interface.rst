@@ -263,11 +263,10 @@ Index  Name                  Counts
 =====  ====================  ======================================================
 
 In this release the register file has all 64 indexes, but only counters 0
-to 16, 20 to 29, 32 to 40 and 43 count. Counters 17, 18, 19, 30, 31, 41, 42
-and 44 to 61 stay at zero, because the record key checks, NAKs, the second
-port, the split of RX_BAD_ACK and of RETRANSMITS, the throttle counts, the
-counts by frame type and the byte counts are not reported to the register
-file yet. RETRY_LIMIT counts every destination that the hardware takes DOWN,
+to 17, 20 to 29, 32 to 40 and 43 count. Counters 18, 19, 30, 31, 41, 42
+and 44 to 61 stay at zero, because NAKs, the second port, the split of
+RX_BAD_ACK and of RETRANSMITS, the throttle counts, the counts by frame type
+and the byte counts are not reported to the register file yet. RETRY_LIMIT counts every destination that the hardware takes DOWN,
 which only the retry limit does while NAKs are not built.
 
 Frame bytes are counted as they cross the stream port, from the destination
@@ -824,8 +823,12 @@ answered again without a key check, and an out-of-window frame is dropped,
 so a late copy of a frame can never raise a NAK. No write ever lands outside
 a registered window.
 
-The record key checks, the error state and NAK frames below are not built
-in this release: no REQ frame is refused, and no NAK is sent or acted on.
+In this release the record key checks are built, but the error state and
+NAK frames below are not. A refused frame is counted and left unmarked, and
+no NAK is sent or acted on. Its requester gets no answer, so it sends the
+frame again at each timeout until the retry limit takes the destination DOWN,
+and the frame's WQEs complete with RETRY_EXCEEDED. Later frames from the
+source are still classified and executed as usual.
 
 A refused frame puts its source in the error state, which keeps the refused
 PSN and the index of its first failing record (records count from 0). While
