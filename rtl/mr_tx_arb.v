@@ -76,356 +76,17 @@ module mr_tx_arb #(
 );
   `include "mr_defs.vh"
 
-  localparam integer BEAT_BYTES = DATA_W / 8;
-  localparam integer BEAT_LOG2 = $clog2(BEAT_BYTES);
-  localparam integer WIDE = (DATA_W > 512) ? 1 : 0;
-  localparam integer PEER_W = (NUM_PEERS > 1) ? $clog2(NUM_PEERS) : 1;
+  localparam integer BEAT_LOG2 = $clog2(DATA_W / 8);
   localparam integer BEATS_W = MR_FRAME_BYTES_W + 1 - BEAT_LOG2;
-  localparam integer CLASS_DEPTH = 4;
-  localparam integer CLASS_ADDR_W = 2;
-  localparam integer HDR_LAST_I = MR_HDR_BYTES - 1;
-  localparam integer BEAT_ROUND_I = BEAT_BYTES - 1;
-  localparam integer SINGLE_MAX_I = BEAT_BYTES - MR_HDR_BYTES;
-  localparam integer IP_EXTRA_I = MR_HDR_BYTES - MR_FH_IP;
-  localparam integer UDP_EXTRA_I = MR_HDR_BYTES - MR_FH_UDP;
-  localparam [CLASS_ADDR_W:0] CLASS_LIMIT = CLASS_DEPTH[CLASS_ADDR_W:0];
-  localparam [CLASS_ADDR_W:0] CLASS_NONE = {(CLASS_ADDR_W + 1) {1'b0}};
-  localparam [MR_FRAME_BYTES_W:0] HDR_LAST = HDR_LAST_I[MR_FRAME_BYTES_W:0];
-  localparam [MR_FRAME_BYTES_W:0] BEAT_ROUND = BEAT_ROUND_I[MR_FRAME_BYTES_W:0];
-  localparam [MR_FRAME_BYTES_W-1:0] SINGLE_MAX = SINGLE_MAX_I[MR_FRAME_BYTES_W-1:0];
-  localparam [15:0] IP_EXTRA = IP_EXTRA_I[15:0];
-  localparam [15:0] UDP_EXTRA = UDP_EXTRA_I[15:0];
 
-  // Fixed IPv4 words (version and IHL, flags, TTL and protocol) plus the header bytes
-  localparam [16:0] CSUM_FIXED = 17'h0C511 + {1'b0, IP_EXTRA};
-
-  // Keep the low bits of the frame type
-  localparam [1:0] TYPE_REQ = MR_FT_REQ[1:0];
-  localparam [1:0] TYPE_RESP = MR_FT_RESP[1:0];
-  localparam [1:0] TYPE_ACK = MR_FT_ACK[1:0];
-
-  // Size one header entry. THROTTLE and the ACK fields are not stored but
-  // filled in as the first beat loads, so that they are as current as possible.
-  localparam integer ENTRY_W = 2 + 1 + 8 + 8 + MR_PSN_W + MR_REC_CNT_W + 16 + 16 + 48 + 32 +
-      BEATS_W + BEATS_W + BEAT_LOG2 + 1 + 16;
-
-  // Count the headers of each class in build or queued
-  reg  [      CLASS_ADDR_W:0] ack_count_reg;
-  reg  [      CLASS_ADDR_W:0] resp_count_reg;
-  reg  [      CLASS_ADDR_W:0] req_count_reg;
-  wire                        ack_room = (ack_count_reg < CLASS_LIMIT);
-  wire                        resp_room = (resp_count_reg < CLASS_LIMIT);
-  wire                        req_room = (req_count_reg < CLASS_LIMIT);
-
-  // Select the next header to build
-  reg  [       NUM_PEERS-1:0] pending_reg;
-  reg  [       NUM_PEERS-1:0] ack_busy_reg;
-  wire                        ack_any;
-  wire [          PEER_W-1:0] ack_pick;
-  wire [       NUM_PEERS-1:0] ack_pick_onehot;
-  wire                        choose_ack = ack_any && ack_room;
-  wire                        resp_take = s_resp_valid && s_resp_ready;
-  wire                        req_take = s_req_valid && s_req_ready;
-  wire                        accept = choose_ack || resp_take || req_take;
-  reg  [                 1:0] sel_type;
-  reg  [                 7:0] sel_peer;
-  reg  [        MR_PSN_W-1:0] sel_psn;
-  reg  [    MR_REC_CNT_W-1:0] sel_records;
-  reg  [MR_FRAME_BYTES_W-1:0] sel_bytes;
-  reg                         sel_retx;
-
-  assign s_resp_ready = resp_room && !choose_ack;
-  assign s_req_ready  = req_room && !choose_ack && !(s_resp_valid && resp_room);
-
-  // Leave out peers whose ACK is already in build or queued, so that later
-  // requests gather into one ACK built after it leaves
-  mr_rr_pick #(
-      .N(NUM_PEERS),
-      .INDEX_W(PEER_W)
-  ) u_ack_pick (
-      .clk(clk),
-      .rst(rst),
-      .req(pending_reg & ~ack_busy_reg),
-      .advance(choose_ack),
-      .grant_valid(ack_any),
-      .grant_index(ack_pick),
-      .grant_onehot(ack_pick_onehot)
-  );
-
-  always @(*) begin
-    if (choose_ack) begin
-      sel_type = TYPE_ACK;
-      sel_peer = {{(8 - PEER_W) {1'b0}}, ack_pick};
-      sel_psn = {MR_PSN_W{1'b0}};
-      sel_records = {MR_REC_CNT_W{1'b0}};
-      sel_bytes = {MR_FRAME_BYTES_W{1'b0}};
-      sel_retx = 1'b0;
-    end else if (s_resp_valid && resp_room) begin
-      sel_type = TYPE_RESP;
-      sel_peer = s_resp_peer;
-      sel_psn = s_resp_psn;
-      sel_records = s_resp_records;
-      sel_bytes = s_resp_bytes;
-      sel_retx = 1'b0;
-    end else begin
-      sel_type = TYPE_REQ;
-      sel_peer = s_req_peer;
-      sel_psn = s_req_psn;
-      sel_records = s_req_records;
-      sel_bytes = s_req_bytes;
-      sel_retx = s_req_retx;
-    end
-  end
-
-  // Track pending ACKs. A request in the cycle that its peer's ACK is picked
-  // keeps its bit, because that ACK may read the window too early.
-  reg [NUM_PEERS-1:0] ack_set;
-  reg [NUM_PEERS-1:0] ack_sent;
-  wire [NUM_PEERS-1:0] ack_clear = choose_ack ? ack_pick_onehot : {NUM_PEERS{1'b0}};
-  wire ack_leave;
-  wire [7:0] h_peer;
-  integer p;
-
-  always @(*) begin
-    for (p = 0; p < NUM_PEERS; p = p + 1) begin
-      ack_set[p]  = ack_req_valid && (ack_req_peer == p[7:0]);
-      ack_sent[p] = ack_leave && (h_peer == p[7:0]);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pending_reg  <= {NUM_PEERS{1'b0}};
-      ack_busy_reg <= {NUM_PEERS{1'b0}};
-    end else begin
-      pending_reg  <= (pending_reg & ~ack_clear) | ack_set;
-      ack_busy_reg <= (ack_busy_reg & ~ack_sent) | ack_clear;
-    end
-  end
-
-  // Look up the peer table and the receive window
-  reg                        s1_valid_reg;
-  reg [                 1:0] s1_type_reg;
-  reg [                 7:0] s1_peer_reg;
-  reg [        MR_PSN_W-1:0] s1_psn_reg;
-  reg [    MR_REC_CNT_W-1:0] s1_records_reg;
-  reg [MR_FRAME_BYTES_W-1:0] s1_bytes_reg;
-  reg                        s1_retx_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      s1_valid_reg <= 1'b0;
-      s1_peer_reg  <= 8'd0;
-    end else begin
-      s1_valid_reg <= accept;
-      if (accept) s1_peer_reg <= sel_peer;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (accept) begin
-      s1_type_reg <= sel_type;
-      s1_psn_reg <= sel_psn;
-      s1_records_reg <= sel_records;
-      s1_bytes_reg <= sel_bytes;
-      s1_retx_reg <= sel_retx;
-    end
-  end
-
-  // Look the peer address up in the cycle of the accept
-  assign peer_addr_index = accept ? sel_peer : s1_peer_reg;
-
-  // Start the checksum with the length and the source address
-  reg [16:0] s1_len_sum_reg;
-  reg [16:0] src_sum_reg;
-
-  always @(posedge clk) begin
-    if (accept) s1_len_sum_reg <= {{(17 - MR_FRAME_BYTES_W) {1'b0}}, sel_bytes} + CSUM_FIXED;
-    src_sum_reg <= {1'b0, cfg_ip[31:16]} + {1'b0, cfg_ip[15:0]};
-  end
-
-  // Compute lengths and beat counts
-  wire [MR_FRAME_BYTES_W:0] s1_bytes_ext = {1'b0, s1_bytes_reg};
-  wire [MR_FRAME_BYTES_W:0] s1_last_byte = s1_bytes_ext + HDR_LAST;
-  wire [MR_FRAME_BYTES_W:0] s1_body_round = s1_bytes_ext + BEAT_ROUND;
-  wire [        PEER_W-1:0] s1_peer_index = s1_peer_reg[PEER_W-1:0];
-
-  reg                       s2_valid_reg;
-  reg  [               1:0] s2_type_reg;
-  reg  [               7:0] s2_peer_reg;
-  reg  [               7:0] s2_epoch_reg;
-  reg  [      MR_PSN_W-1:0] s2_psn_reg;
-  reg  [  MR_REC_CNT_W-1:0] s2_records_reg;
-  reg  [              15:0] s2_ip_length_reg;
-  reg  [              15:0] s2_udp_length_reg;
-  reg  [              47:0] s2_mac_reg;
-  reg  [              31:0] s2_ip_reg;
-  reg  [              18:0] s2_csum_total_reg;
-  reg  [       BEATS_W-1:0] s2_beats_m1_reg;
-  reg  [       BEATS_W-1:0] s2_body_beats_reg;
-  reg  [     BEAT_LOG2-1:0] s2_last_bytes_m1_reg;
-  reg                       s2_single_reg;
-  reg                       s2_retx_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      s2_valid_reg <= 1'b0;
-    end else begin
-      s2_valid_reg <= s1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    s2_type_reg <= s1_type_reg;
-    s2_retx_reg <= s1_retx_reg;
-    s2_peer_reg <= s1_peer_reg;
-    s2_epoch_reg <= peer_epoch[s1_peer_index*8+:8];
-    s2_psn_reg <= s1_psn_reg;
-    s2_records_reg <= s1_records_reg;
-    s2_ip_length_reg <= {{(15 - MR_FRAME_BYTES_W) {1'b0}}, s1_bytes_ext} + IP_EXTRA;
-    s2_udp_length_reg <= {{(15 - MR_FRAME_BYTES_W) {1'b0}}, s1_bytes_ext} + UDP_EXTRA;
-    s2_beats_m1_reg <= s1_last_byte[MR_FRAME_BYTES_W:BEAT_LOG2];
-    s2_body_beats_reg <= s1_body_round[MR_FRAME_BYTES_W:BEAT_LOG2];
-    s2_last_bytes_m1_reg <= s1_last_byte[BEAT_LOG2-1:0];
-    s2_single_reg <= (s1_bytes_reg <= SINGLE_MAX);
-    s2_mac_reg <= peer_addr_mac;
-    s2_ip_reg <= peer_addr_ip;
-    s2_csum_total_reg <= {2'b00, s1_len_sum_reg} + {2'b00, src_sum_reg} +
-        {3'b000, peer_addr_ip[31:16]} + {3'b000, peer_addr_ip[15:0]};
-  end
-
-  // Fold the carries and invert. The first fold leaves at most 6 below the
-  // carry, so the second fold is a select of the incremented sum.
-  wire [16:0] fold_sum = {1'b0, s2_csum_total_reg[15:0]} + {14'd0, s2_csum_total_reg[18:16]};
-  wire [15:0] fold_inc = s2_csum_total_reg[15:0] + {13'd0, s2_csum_total_reg[18:16]} + 16'd1;
-  wire [15:0] csum = ~(fold_sum[16] ? fold_inc : fold_sum[15:0]);
-
-  // Pack the header fields
-  wire [ENTRY_W-1:0] fld_in = {
-    s2_type_reg,
-    s2_retx_reg,
-    s2_peer_reg,
-    s2_epoch_reg,
-    s2_psn_reg,
-    s2_records_reg,
-    s2_ip_length_reg,
-    s2_udp_length_reg,
-    s2_mac_reg,
-    s2_ip_reg,
-    s2_beats_m1_reg,
-    s2_body_beats_reg,
-    s2_last_bytes_m1_reg,
-    s2_single_reg,
-    csum
-  };
-
-  // Queue the built headers by class. A class whose queue is empty sends from
-  // the build stage, and a header whose first beat leaves that way is not queued.
-  wire s2_ack = s2_valid_reg && (s2_type_reg == TYPE_ACK);
-  wire s2_resp = s2_valid_reg && (s2_type_reg == TYPE_RESP);
-  wire s2_req = s2_valid_reg && (s2_type_reg == TYPE_REQ);
-  wire ack_q_valid;
-  wire resp_q_valid;
-  wire req_q_valid;
-  wire [ENTRY_W-1:0] ack_q_data;
-  wire [ENTRY_W-1:0] resp_q_data;
-  wire [ENTRY_W-1:0] req_q_data;
-  wire ack_q_s_ready;
-  wire resp_q_s_ready;
-  wire req_q_s_ready;
-  wire [CLASS_ADDR_W:0] ack_q_count;
-  wire [CLASS_ADDR_W:0] resp_q_count;
-  wire [CLASS_ADDR_W:0] req_q_count;
-  wire resp_leave;
-  wire req_leave;
-  wire ack_direct = ack_leave && !ack_q_valid;
-  wire resp_direct = resp_leave && !resp_q_valid;
-  wire req_direct = req_leave && !req_q_valid;
-  wire ack_q_push = s2_ack && !ack_direct;
-  wire resp_q_push = s2_resp && !resp_direct;
-  wire req_q_push = s2_req && !req_direct;
-
-  mr_fifo #(
-      .WIDTH (ENTRY_W),
-      .DEPTH (CLASS_DEPTH),
-      .ADDR_W(CLASS_ADDR_W)
-  ) u_ack_queue (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(ack_q_push),
-      .s_ready(ack_q_s_ready),
-      .s_data(fld_in),
-      .m_valid(ack_q_valid),
-      .m_ready(ack_leave),
-      .m_data(ack_q_data),
-      .count(ack_q_count)
-  );
-
-  mr_fifo #(
-      .WIDTH (ENTRY_W),
-      .DEPTH (CLASS_DEPTH),
-      .ADDR_W(CLASS_ADDR_W)
-  ) u_resp_queue (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(resp_q_push),
-      .s_ready(resp_q_s_ready),
-      .s_data(fld_in),
-      .m_valid(resp_q_valid),
-      .m_ready(resp_leave),
-      .m_data(resp_q_data),
-      .count(resp_q_count)
-  );
-
-  mr_fifo #(
-      .WIDTH (ENTRY_W),
-      .DEPTH (CLASS_DEPTH),
-      .ADDR_W(CLASS_ADDR_W)
-  ) u_req_queue (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(req_q_push),
-      .s_ready(req_q_s_ready),
-      .s_data(fld_in),
-      .m_valid(req_q_valid),
-      .m_ready(req_leave),
-      .m_data(req_q_data),
-      .count(req_q_count)
-  );
-
-  // Choose the class of the next frame. A class with a request on its way
-  // claims the frame boundary even before its header is built, so that a
-  // lower class cannot start a long frame in front of it.
-  wire ack_claim = (ack_count_reg != CLASS_NONE) || (pending_reg != {NUM_PEERS{1'b0}}) ||
-      ack_req_valid;
-  wire resp_claim = (resp_count_reg != CLASS_NONE) || s_resp_valid;
-  wire ack_head_valid = ack_q_valid || s2_ack;
-  wire resp_head_valid = resp_q_valid || s2_resp;
-  wire req_head_valid = req_q_valid || s2_req;
-  reg [1:0] next_type;
-  reg next_valid;
-  reg [ENTRY_W-1:0] next_entry;
-
-  always @(*) begin
-    if (ack_claim) begin
-      next_type  = TYPE_ACK;
-      next_valid = ack_head_valid;
-      next_entry = ack_q_valid ? ack_q_data : fld_in;
-    end else if (resp_claim) begin
-      next_type  = TYPE_RESP;
-      next_valid = resp_head_valid;
-      next_entry = resp_q_valid ? resp_q_data : fld_in;
-    end else begin
-      next_type  = TYPE_REQ;
-      next_valid = req_head_valid;
-      next_entry = req_q_valid ? req_q_data : fld_in;
-    end
-  end
-
-  // Unpack the next frame
-  wire [            15:0] h_csum;
+  // Header of the next frame
+  wire                    build_valid;
+  wire [             7:0] build_peer;
+  wire                    next_valid;
+  wire [             1:0] next_type;
   wire [             1:0] h_type;
   wire                    h_retx;
+  wire [             7:0] h_peer;
   wire [             7:0] h_epoch;
   wire [    MR_PSN_W-1:0] h_psn;
   wire [MR_REC_CNT_W-1:0] h_records;
@@ -437,294 +98,127 @@ module mr_tx_arb #(
   wire [     BEATS_W-1:0] h_body_beats;
   wire [   BEAT_LOG2-1:0] h_last_bytes_m1;
   wire                    h_single;
+  wire [            15:0] h_csum;
+  wire                    take_head;
+  wire                    head_idle;
+  wire                    out_idle;
 
-  assign {h_type, h_retx, h_peer, h_epoch, h_psn, h_records, h_ip_length, h_udp_length, h_mac,
-          h_ip, h_beats_m1, h_body_beats, h_last_bytes_m1, h_single, h_csum} = next_entry;
+  // Class choice and header build
+  mr_tx_arb_head #(
+      .DATA_W(DATA_W),
+      .NUM_PEERS(NUM_PEERS),
+      .BEAT_LOG2(BEAT_LOG2),
+      .BEATS_W(BEATS_W)
+  ) u_head (
+      .clk(clk),
+      .rst(rst),
+      .cfg_ip(cfg_ip),
+      .peer_epoch(peer_epoch),
+      .peer_addr_index(peer_addr_index),
+      .peer_addr_mac(peer_addr_mac),
+      .peer_addr_ip(peer_addr_ip),
+      .ack_req_valid(ack_req_valid),
+      .ack_req_peer(ack_req_peer),
+      .s_resp_valid(s_resp_valid),
+      .s_resp_ready(s_resp_ready),
+      .s_resp_peer(s_resp_peer),
+      .s_resp_psn(s_resp_psn),
+      .s_resp_records(s_resp_records),
+      .s_resp_bytes(s_resp_bytes),
+      .s_req_valid(s_req_valid),
+      .s_req_ready(s_req_ready),
+      .s_req_peer(s_req_peer),
+      .s_req_psn(s_req_psn),
+      .s_req_records(s_req_records),
+      .s_req_bytes(s_req_bytes),
+      .s_req_retx(s_req_retx),
+      .build_valid(build_valid),
+      .build_peer(build_peer),
+      .next_valid(next_valid),
+      .next_type(next_type),
+      .h_type(h_type),
+      .h_retx(h_retx),
+      .h_peer(h_peer),
+      .h_epoch(h_epoch),
+      .h_psn(h_psn),
+      .h_records(h_records),
+      .h_ip_length(h_ip_length),
+      .h_udp_length(h_udp_length),
+      .h_mac(h_mac),
+      .h_ip(h_ip),
+      .h_beats_m1(h_beats_m1),
+      .h_body_beats(h_body_beats),
+      .h_last_bytes_m1(h_last_bytes_m1),
+      .h_single(h_single),
+      .h_csum(h_csum),
+      .take_head(take_head),
+      .head_idle(head_idle)
+  );
 
-  // Read the receive window for the header in build, or else for the next
-  // frame's peer, so that queued headers pick up newer ACK state
-  reg  [7:0] refresh_peer_reg;
-  reg  [7:0] win_peer_reg;
-  wire [7:0] win_rd_peer = s1_valid_reg ? s1_peer_reg : refresh_peer_reg;
+  // Header patch and beat output
+  mr_tx_arb_beat #(
+      .DATA_W(DATA_W),
+      .NUM_PEERS(NUM_PEERS),
+      .OPEN_PSN(OPEN_PSN),
+      .BEAT_LOG2(BEAT_LOG2),
+      .BEATS_W(BEATS_W)
+  ) u_beat (
+      .clk(clk),
+      .rst(rst),
+      .peer_open_valid(peer_open_valid),
+      .peer_open_index(peer_open_index),
+      .cfg_node_id(cfg_node_id),
+      .cfg_mac(cfg_mac),
+      .cfg_ip(cfg_ip),
+      .cfg_udp_port(cfg_udp_port),
+      .ack_rd_peer(ack_rd_peer),
+      .ack_rd_psn(ack_rd_psn),
+      .ack_rd_sack(ack_rd_sack),
+      .throttle(throttle),
+      .build_valid(build_valid),
+      .build_peer(build_peer),
+      .next_valid(next_valid),
+      .next_type(next_type),
+      .h_type(h_type),
+      .h_retx(h_retx),
+      .h_peer(h_peer),
+      .h_epoch(h_epoch),
+      .h_psn(h_psn),
+      .h_records(h_records),
+      .h_ip_length(h_ip_length),
+      .h_udp_length(h_udp_length),
+      .h_mac(h_mac),
+      .h_ip(h_ip),
+      .h_beats_m1(h_beats_m1),
+      .h_body_beats(h_body_beats),
+      .h_last_bytes_m1(h_last_bytes_m1),
+      .h_single(h_single),
+      .h_csum(h_csum),
+      .take_head(take_head),
+      .s_resp_body_valid(s_resp_body_valid),
+      .s_resp_body_ready(s_resp_body_ready),
+      .s_resp_body_data(s_resp_body_data),
+      .s_req_body_valid(s_req_body_valid),
+      .s_req_body_ready(s_req_body_ready),
+      .s_req_body_data(s_req_body_data),
+      .m_sent_valid(m_sent_valid),
+      .m_sent_peer(m_sent_peer),
+      .m_sent_psn(m_sent_psn),
+      .m_sent_retx(m_sent_retx),
+      .m_axis_tx_tdata(m_axis_tx_tdata),
+      .m_axis_tx_tkeep(m_axis_tx_tkeep),
+      .m_axis_tx_tvalid(m_axis_tx_tvalid),
+      .m_axis_tx_tready(m_axis_tx_tready),
+      .m_axis_tx_tlast(m_axis_tx_tlast),
+      .out_idle(out_idle),
+      .cnt_tx_req(cnt_tx_req),
+      .cnt_tx_resp(cnt_tx_resp),
+      .cnt_tx_ack(cnt_tx_ack)
+  );
 
-  assign ack_rd_peer = win_rd_peer;
+  assign tx_idle = head_idle && out_idle;
 
-  // Mark a read issued in the cycle its peer opens. The window clears at the
-  // end of that cycle, so the read returns the old session's state and is
-  // neither kept nor forwarded.
-  reg win_fresh_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      refresh_peer_reg <= 8'd0;
-      win_peer_reg <= 8'd0;
-      win_fresh_reg <= 1'b0;
-    end else begin
-      if (next_valid) refresh_peer_reg <= h_peer;
-      win_peer_reg  <= win_rd_peer;
-      win_fresh_reg <= !(peer_open_valid && (peer_open_index == win_rd_peer));
-    end
-  end
-
-  // Keep the last window state read for each peer. Reads come in time order
-  // and the window only moves forward, so the last read is the newest. An
-  // open sets its peer to the state the window opens with, and the read
-  // landing in that cycle, issued before it, is dropped.
-  reg [MR_PSN_W-1:0] win_psn_reg[0:NUM_PEERS-1];
-  reg [MR_SACK_W-1:0] win_sack_reg[0:NUM_PEERS-1];
-  wire win_keep = win_fresh_reg && !(peer_open_valid && (peer_open_index == win_peer_reg));
-  integer e;
-
-  always @(posedge clk) begin
-    for (e = 0; e < NUM_PEERS; e = e + 1) begin
-      if (peer_open_valid && (peer_open_index == e[7:0])) begin
-        win_psn_reg[e]  <= OPEN_PSN;
-        win_sack_reg[e] <= {MR_SACK_W{1'b0}};
-      end else if (win_keep && (win_peer_reg == e[7:0])) begin
-        win_psn_reg[e]  <= ack_rd_psn;
-        win_sack_reg[e] <= ack_rd_sack;
-      end
-    end
-  end
-
-  // Bind the ACK fields as the first beat loads. A frame takes the newest
-  // state of its peer, at least as new as any frame sent before it, because
-  // a header that waited behind another class would otherwise carry the
-  // state of its build cycle.
-  wire [PEER_W-1:0] h_peer_index = h_peer[PEER_W-1:0];
-  wire win_forward = win_fresh_reg && (win_peer_reg == h_peer);
-  wire [MR_PSN_W-1:0] h_ack_psn = win_forward ? ack_rd_psn : win_psn_reg[h_peer_index];
-  wire [MR_SACK_W-1:0] h_sack = win_forward ? ack_rd_sack : win_sack_reg[h_peer_index];
-
-  // Assemble the header in wire order
-  reg [8*MR_HDR_BYTES-1:0] hdr;
-  integer b;
-  integer k;
-
-  always @(*) begin
-    hdr = {(8 * MR_HDR_BYTES) {1'b0}};
-    for (b = 0; b < 6; b = b + 1) begin
-      hdr[(MR_FH_ETH_DST+b)*8+:8] = h_mac[(5-b)*8+:8];
-      hdr[(MR_FH_ETH_SRC+b)*8+:8] = cfg_mac[(5-b)*8+:8];
-    end
-    hdr[MR_FH_ETH_TYPE*8+:16] = {MR_ETHERTYPE_IPV4[7:0], MR_ETHERTYPE_IPV4[15:8]};
-    hdr[MR_FH_IP*8+:8] = 8'h45;
-    hdr[MR_FH_IP_TOTLEN*8+:16] = {h_ip_length[7:0], h_ip_length[15:8]};
-    hdr[(MR_FH_IP+6)*8+:8] = 8'h40;
-    hdr[(MR_FH_IP+8)*8+:8] = MR_IP_TTL;
-    hdr[(MR_FH_IP+9)*8+:8] = MR_IP_PROTO_UDP;
-    hdr[MR_FH_IP_CSUM*8+:16] = {h_csum[7:0], h_csum[15:8]};
-    for (b = 0; b < 4; b = b + 1) begin
-      hdr[(MR_FH_IP_SRC+b)*8+:8] = cfg_ip[(3-b)*8+:8];
-      hdr[(MR_FH_IP_DST+b)*8+:8] = h_ip[(3-b)*8+:8];
-    end
-    hdr[MR_FH_UDP*8+:16] = {cfg_udp_port[7:0], cfg_udp_port[15:8]};
-    hdr[(MR_FH_UDP+2)*8+:16] = {cfg_udp_port[7:0], cfg_udp_port[15:8]};
-    hdr[MR_FH_UDP_LEN*8+:16] = {h_udp_length[7:0], h_udp_length[15:8]};
-    hdr[MR_FH_VER_TYPE*8+:8] = {MR_TRANSPORT_VERSION, 2'b00, h_type};
-    hdr[MR_FH_FLAGS*8+MR_FH_FLAG_THROTTLE] = throttle;
-    hdr[MR_FH_SRC_NODE*8+:8] = cfg_node_id;
-    hdr[MR_FH_DST_NODE*8+:8] = h_peer;
-    hdr[MR_FH_EPOCH*8+:8] = h_epoch;
-    for (b = 0; b < 3; b = b + 1) begin
-      hdr[(MR_FH_PSN+b)*8+:8] = h_psn[(2-b)*8+:8];
-      hdr[(MR_FH_ACK_PSN+b)*8+:8] = h_ack_psn[(2-b)*8+:8];
-    end
-    for (b = 0; b < 8; b = b + 1) begin
-      hdr[(MR_FH_SACK+b)*8+:8] = h_sack[(7-b)*8+:8];
-    end
-    hdr[MR_FH_RECORDS*8+:8] = {{(8 - MR_REC_CNT_W) {1'b0}}, h_records};
-  end
-
-  // Hold the shape of the frame on the wire after its first beat
-  reg [1:0] frame_type_reg;
-  reg [BEATS_W-1:0] frame_beats_m1_reg;
-  reg [BEATS_W-1:0] frame_body_beats_reg;
-  reg [BEAT_LOG2-1:0] frame_last_bytes_m1_reg;
-
-  // Stream the header and body beats
-  reg [BEATS_W-1:0] beat_reg;
-  reg [BEATS_W-1:0] body_reg;
-  reg out_valid_reg;
-  reg [DATA_W-1:0] out_data_reg;
-  reg [DATA_W/8-1:0] out_keep_reg;
-  reg out_last_reg;
-  reg [1:0] out_type_reg;
-  reg out_first_reg;
-  reg out_retx_reg;
-  reg [7:0] out_peer_reg;
-  reg [MR_PSN_W-1:0] out_psn_reg;
-  reg [DATA_W-1:0] beat_data;
-  reg [DATA_W/8-1:0] last_keep;
-
-  wire first_beat = (beat_reg == {BEATS_W{1'b0}});
-  wire out_ready = !out_valid_reg || m_axis_tx_tready;
-
-  // Hold the first beat of a frame for a peer in the cycle the peer opens,
-  // because both its kept state and the read in flight are still the old
-  // session's. The next cycle binds the open state.
-  wire open_hold = first_beat && peer_open_valid && (peer_open_index == h_peer);
-  wire head_valid = !first_beat || (next_valid && !open_hold);
-  wire [1:0] frame_type = first_beat ? next_type : frame_type_reg;
-  wire [BEATS_W-1:0] frame_body_beats = first_beat ? h_body_beats : frame_body_beats_reg;
-  wire [BEAT_LOG2-1:0] frame_last_bytes_m1 = first_beat ? h_last_bytes_m1 : frame_last_bytes_m1_reg;
-  wire last_beat = first_beat ? h_single : (beat_reg == frame_beats_m1_reg);
-  wire body_left = (body_reg != frame_body_beats);
-  wire need_body = body_left && (WIDE != 0 || !first_beat);
-  wire wait_body = need_body || (first_beat && frame_body_beats != {BEATS_W{1'b0}});
-  wire from_resp = (frame_type == TYPE_RESP);
-  wire from_req = (frame_type == TYPE_REQ);
-  wire body_valid = (from_resp && s_resp_body_valid) || (from_req && s_req_body_valid);
-  wire [DATA_W-1:0] body_data = from_resp ? s_resp_body_data : s_req_body_data;
-  wire load = out_ready && head_valid && (!wait_body || body_valid);
-  wire take_body = load && need_body;
-  wire take_head = load && first_beat;
-
-  assign ack_leave = take_head && (next_type == TYPE_ACK);
-  assign resp_leave = take_head && (next_type == TYPE_RESP);
-  assign req_leave = take_head && (next_type == TYPE_REQ);
-  assign s_resp_body_ready = out_ready && head_valid && need_body && from_resp;
-  assign s_req_body_ready = out_ready && head_valid && need_body && from_req;
-
-  always @(posedge clk) begin
-    if (take_head) begin
-      frame_type_reg <= next_type;
-      frame_beats_m1_reg <= h_beats_m1;
-      frame_body_beats_reg <= h_body_beats;
-      frame_last_bytes_m1_reg <= h_last_bytes_m1;
-    end
-  end
-
-  always @(*) begin
-    for (k = 0; k < DATA_W / 8; k = k + 1) begin
-      last_keep[k] = (k[BEAT_LOG2-1:0] <= frame_last_bytes_m1);
-    end
-  end
-
-  generate
-    if (WIDE != 0) begin : g_wide
-      // Shift the body up by the header and carry its top half
-      reg [511:0] carry_reg;
-      wire [DATA_W-513:0] body_low = need_body ? body_data[DATA_W-513:0] : {(DATA_W - 512) {1'b0}};
-
-      always @(posedge clk) begin
-        if (take_body) carry_reg <= body_data[DATA_W-1:DATA_W-512];
-      end
-
-      always @(*) begin
-        beat_data = first_beat ? {body_low, hdr} : {body_low, carry_reg};
-      end
-    end else begin : g_narrow
-      always @(*) begin
-        beat_data = first_beat ? hdr : body_data;
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (rst) begin
-      beat_reg <= {BEATS_W{1'b0}};
-      body_reg <= {BEATS_W{1'b0}};
-    end else if (load) begin
-      if (last_beat) begin
-        beat_reg <= {BEATS_W{1'b0}};
-        body_reg <= {BEATS_W{1'b0}};
-      end else begin
-        beat_reg <= beat_reg + 1'b1;
-        body_reg <= body_reg + {{(BEATS_W - 1) {1'b0}}, take_body};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      out_valid_reg <= 1'b0;
-    end else if (load) begin
-      out_valid_reg <= 1'b1;
-    end else if (m_axis_tx_tready) begin
-      out_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (load) begin
-      out_data_reg  <= beat_data;
-      out_keep_reg  <= last_beat ? last_keep : {(DATA_W / 8) {1'b1}};
-      out_type_reg  <= frame_type;
-      out_first_reg <= first_beat;
-    end
-    if (take_head) begin
-      out_retx_reg <= h_retx;
-      out_peer_reg <= h_peer;
-      out_psn_reg  <= h_psn;
-    end
-  end
-
-  // Reset the last flag, because it is an output the MAC sees
-  always @(posedge clk) begin
-    if (rst) begin
-      out_last_reg <= 1'b0;
-    end else if (load) begin
-      out_last_reg <= last_beat;
-    end
-  end
-
-  assign m_axis_tx_tdata  = out_data_reg;
-  assign m_axis_tx_tkeep  = out_keep_reg;
-  assign m_axis_tx_tvalid = out_valid_reg && !rst;
-  assign m_axis_tx_tlast  = out_last_reg;
-
-  // Count headers per class from the build choice to the first beat
-  always @(posedge clk) begin
-    if (rst) begin
-      ack_count_reg  <= CLASS_NONE;
-      resp_count_reg <= CLASS_NONE;
-      req_count_reg  <= CLASS_NONE;
-    end else begin
-      ack_count_reg  <= ack_count_reg + {{CLASS_ADDR_W{1'b0}}, choose_ack} -
-          {{CLASS_ADDR_W{1'b0}}, ack_leave};
-      resp_count_reg <= resp_count_reg + {{CLASS_ADDR_W{1'b0}}, resp_take} -
-          {{CLASS_ADDR_W{1'b0}}, resp_leave};
-      req_count_reg  <= req_count_reg + {{CLASS_ADDR_W{1'b0}}, req_take} -
-          {{CLASS_ADDR_W{1'b0}}, req_leave};
-    end
-  end
-
-  // Count sent frames and report idle
-  reg  cnt_req_reg;
-  reg  cnt_resp_reg;
-  reg  cnt_ack_reg;
-  wire sent = out_valid_reg && m_axis_tx_tready && out_last_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      cnt_req_reg  <= 1'b0;
-      cnt_resp_reg <= 1'b0;
-      cnt_ack_reg  <= 1'b0;
-    end else begin
-      cnt_req_reg  <= sent && (out_type_reg == TYPE_REQ);
-      cnt_resp_reg <= sent && (out_type_reg == TYPE_RESP);
-      cnt_ack_reg  <= sent && (out_type_reg == TYPE_ACK);
-    end
-  end
-
-  // Leave body last flags and queue status to the assertions
-  wire unused_status = &{1'b0, s_resp_body_last, s_req_body_last, s1_body_round[BEAT_LOG2-1:0],
-      ack_q_s_ready, resp_q_s_ready, req_q_s_ready, ack_q_count, resp_q_count, req_q_count};
-
-  // Report the first beat of a REQ frame as the MAC takes it. The beat is
-  // held in the output register, so the report follows tready directly.
-  assign m_sent_valid = out_valid_reg && m_axis_tx_tready && out_first_reg &&
-      (out_type_reg == TYPE_REQ) && !rst;
-  assign m_sent_peer = out_peer_reg;
-  assign m_sent_psn = out_psn_reg;
-  assign m_sent_retx = out_retx_reg;
-
-  assign cnt_tx_req = cnt_req_reg;
-  assign cnt_tx_resp = cnt_resp_reg;
-  assign cnt_tx_ack = cnt_ack_reg;
-  assign tx_idle = (pending_reg == {NUM_PEERS{1'b0}}) && (ack_count_reg == CLASS_NONE) &&
-      (resp_count_reg == CLASS_NONE) && (req_count_reg == CLASS_NONE) && first_beat &&
-      !out_valid_reg;
+  // Leave body last flags to the assertions
+  wire unused_body_last = &{1'b0, s_resp_body_last, s_req_body_last};
 
 endmodule

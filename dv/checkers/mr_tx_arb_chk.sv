@@ -48,51 +48,15 @@ module mr_tx_arb_chk #(
     input logic [        23:0] ack_rd_psn,
     input logic [        63:0] ack_rd_sack,
 
-    input logic                 ack_req_valid,
-    input logic [NUM_PEERS-1:0] pending_reg,
-    input logic [NUM_PEERS-1:0] ack_busy_reg,
-    input logic [          2:0] ack_count_reg,
-    input logic [          2:0] resp_count_reg,
-    input logic [          2:0] req_count_reg,
-    input logic                 ack_any,
-    input logic                 ack_room,
-    input logic                 resp_room,
-    input logic                 choose_ack,
-    input logic                 s1_valid_reg,
-    input logic [          1:0] s1_type_reg,
-    input logic                 s2_valid_reg,
-    input logic [          1:0] s2_type_reg,
-    input logic                 ack_q_push,
-    input logic                 resp_q_push,
-    input logic                 req_q_push,
-    input logic                 ack_q_s_ready,
-    input logic                 resp_q_s_ready,
-    input logic                 req_q_s_ready,
-    input logic                 ack_q_valid,
-    input logic                 resp_q_valid,
-    input logic                 req_q_valid,
-    input logic [          2:0] ack_q_count,
-    input logic [          2:0] resp_q_count,
-    input logic [          2:0] req_q_count,
-    input logic                 ack_leave,
-    input logic                 resp_leave,
-    input logic                 req_leave,
-    input logic                 take_head,
-    input logic [          7:0] h_peer,
-    input logic [         23:0] h_ack_psn,
-    input logic [         63:0] h_sack,
-    input logic                 open_hold,
-    input logic                 first_beat,
-    input logic                 out_valid_reg,
-    input logic [  BEATS_W-1:0] beat_reg,
-    input logic [  BEATS_W-1:0] frame_beats_m1_reg,
-    input logic                 out_ready,
-    input logic                 need_body,
-    input logic                 body_valid,
-    input logic                 take_body,
-    input logic                 from_resp,
-    input logic [  BEATS_W-1:0] body_reg,
-    input logic [  BEATS_W-1:0] frame_body_beats
+    input logic               ack_req_valid,
+    input logic               first_beat,
+    input logic               out_valid_reg,
+    input logic [BEATS_W-1:0] beat_reg,
+    input logic [BEATS_W-1:0] frame_beats_m1_reg,
+    input logic               out_ready,
+    input logic               need_body,
+    input logic               body_valid,
+    input logic               open_hold
 );
 
   default clocking cb @(posedge clk);
@@ -164,78 +128,66 @@ module mr_tx_arb_chk #(
   ))
   else $error("tx: REQ body beat dropped before ready");
 
-  // Body last flag on the last body beat of the frame on the wire
+  // Body last flag on the last body beat of each frame. The bodies of a
+  // class follow the order of its descriptors.
+  localparam int BEAT_BYTES = DATA_W / 8;
+  localparam int BODY_DEPTH = 16;
+  logic [7:0] resp_body_beats [BODY_DEPTH];
+  logic [7:0] req_body_beats  [BODY_DEPTH];
+  int         resp_body_wr;
+  int         resp_body_rd;
+  int         req_body_wr;
+  int         req_body_rd;
+  logic [7:0] resp_body_taken;
+  logic [7:0] req_body_taken;
+  logic       resp_body_take;
+  logic       req_body_take;
+  logic       resp_body_end;
+  logic       req_body_end;
+
+  assign resp_body_take = s_resp_body_valid && s_resp_body_ready;
+  assign req_body_take  = s_req_body_valid && s_req_body_ready;
+  assign resp_body_end  = resp_body_taken + 1'b1 == resp_body_beats[resp_body_rd%BODY_DEPTH];
+  assign req_body_end   = req_body_taken + 1'b1 == req_body_beats[req_body_rd%BODY_DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      resp_body_wr <= 0;
+      resp_body_rd <= 0;
+      req_body_wr <= 0;
+      req_body_rd <= 0;
+      resp_body_taken <= 8'd0;
+      req_body_taken <= 8'd0;
+    end else begin
+      if (s_resp_valid && s_resp_ready && s_resp_bytes != 13'd0) begin
+        resp_body_beats[resp_body_wr%BODY_DEPTH] <= 8'((s_resp_bytes + BEAT_BYTES - 1) / BEAT_BYTES);
+        resp_body_wr <= resp_body_wr + 1;
+      end
+      if (s_req_valid && s_req_ready && s_req_bytes != 13'd0) begin
+        req_body_beats[req_body_wr%BODY_DEPTH] <= 8'((s_req_bytes + BEAT_BYTES - 1) / BEAT_BYTES);
+        req_body_wr <= req_body_wr + 1;
+      end
+      if (resp_body_take) begin
+        resp_body_taken <= resp_body_end ? 8'd0 : resp_body_taken + 1'b1;
+        if (resp_body_end) resp_body_rd <= resp_body_rd + 1;
+      end
+      if (req_body_take) begin
+        req_body_taken <= req_body_end ? 8'd0 : req_body_taken + 1'b1;
+        if (req_body_end) req_body_rd <= req_body_rd + 1;
+      end
+    end
+  end
+
   a_body_last :
-  assert property (take_body |->
-                   ((from_resp ? s_resp_body_last : s_req_body_last) ==
-                    (body_reg + 1'b1 == frame_body_beats)))
+  assert property ((resp_body_take |-> resp_body_rd != resp_body_wr &&
+                    s_resp_body_last == resp_body_end) and
+                   (req_body_take |-> req_body_rd != req_body_wr &&
+                    s_req_body_last == req_body_end))
   else $error("tx: body last flag disagrees with the frame length");
 
-  // Build order: ACK, then RESP, then REQ, each while its class has room
-  a_req_priority :
-  assert property (s_req_valid && s_req_ready |-> !choose_ack && !(s_resp_valid && resp_room))
-  else $error("tx: REQ header built while a RESP or ACK could be");
-
-  a_resp_priority :
-  assert property (s_resp_valid && s_resp_ready |-> !choose_ack)
-  else $error("tx: RESP header built while an ACK could be");
-
-  a_ack_build :
-  assert property (ack_any && ack_room |-> choose_ack)
-  else $error("tx: pending ACK with room not built");
-
-  // Class order at every frame boundary
-  a_boundary_ack :
-  assert property (take_head && !ack_leave |->
-                   (pending_reg == '0) && (ack_count_reg == '0) && !ack_req_valid)
-  else $error("tx: data frame started while an ACK waited");
-
-  a_boundary_resp :
-  assert property (req_leave |-> (resp_count_reg == '0) && !s_resp_valid)
-  else $error("tx: REQ frame started while a RESP waited");
-
-  // Class counts cover the build stages and the queues
-  a_ack_count :
-  assert property (ack_count_reg == ack_q_count + (s1_valid_reg && s1_type_reg == 2'd3) +
-                   (s2_valid_reg && s2_type_reg == 2'd3))
-  else $error("tx: ACK header count disagrees with the build stages and queue");
-
-  a_resp_count :
-  assert property (resp_count_reg == resp_q_count + (s1_valid_reg && s1_type_reg == 2'd2) +
-                   (s2_valid_reg && s2_type_reg == 2'd2))
-  else $error("tx: RESP header count disagrees with the build stages and queue");
-
-  a_req_count :
-  assert property (req_count_reg == req_q_count + (s1_valid_reg && s1_type_reg == 2'd1) +
-                   (s2_valid_reg && s2_type_reg == 2'd1))
-  else $error("tx: REQ header count disagrees with the build stages and queue");
-
-  a_count_bound :
-  assert property (ack_count_reg <= 3'd4 && resp_count_reg <= 3'd4 && req_count_reg <= 3'd4)
-  else $error("tx: more headers of a class than its queue holds");
-
-  // One ACK in flight per peer, each marking its peer busy
-  a_ack_busy :
-  assert property ($countones(ack_busy_reg) == ack_count_reg)
-  else $error("tx: busy peers disagree with the ACK headers in flight");
-
-  // Queues: room on push, a head on leave
-  a_queue_room :
-  assert property ((ack_q_push |-> ack_q_s_ready) and (resp_q_push |-> resp_q_s_ready) and
-                   (req_q_push |-> req_q_s_ready))
-  else $error("tx: header queue overflow");
-
-  a_leave_head :
-  assert property ((ack_leave |-> ack_q_valid || (s2_valid_reg && s2_type_reg == 2'd3)) and
-                   (resp_leave |-> resp_q_valid || (s2_valid_reg && s2_type_reg == 2'd2)) and
-                   (req_leave |-> req_q_valid || (s2_valid_reg && s2_type_reg == 2'd1)))
-  else $error("tx: frame started without its header");
-
-  a_bypass_empty :
-  assert property ((s2_valid_reg && s2_type_reg == 2'd3 && ack_q_valid |-> ack_q_push) and
-                   (s2_valid_reg && s2_type_reg == 2'd2 && resp_q_valid |-> resp_q_push) and
-                   (s2_valid_reg && s2_type_reg == 2'd1 && req_q_valid |-> req_q_push))
-  else $error("tx: header passed its queue out of order");
+  a_body_depth :
+  assert property (resp_body_wr - resp_body_rd <= 8 && req_body_wr - req_body_rd <= 8)
+  else $error("tx: more frame bodies in the arbiter than its stages hold");
 
   a_counters :
   assert property ($onehot0({cnt_tx_req, cnt_tx_resp, cnt_tx_ack}))
@@ -354,78 +306,6 @@ module mr_tx_arb_chk #(
         )
     );
 
-  // ACK state after an open. A header takes the last window state read for
-  // its peer since the peer last opened, or the open state (OPEN_PSN and an
-  // empty SACK) while no such read has landed. A read issued in or before
-  // the open cycle shows the old session.
-  logic                 rd_open_q;
-  logic                 rd_new;
-  logic [NUM_PEERS-1:0] state_known;
-  logic [         23:0] state_psn   [NUM_PEERS];
-  logic [         63:0] state_sack  [NUM_PEERS];
-  logic                 want_known;
-  logic [         23:0] want_psn;
-  logic [         63:0] want_sack;
-
-  assign rd_new = rd_valid_q && rd_peer_q < NUM_PEERS && !rd_open_q &&
-      !(peer_open_valid && peer_open_index == rd_peer_q);
-
-  always_comb begin
-    want_known = 1'b0;
-    want_psn   = 24'd0;
-    want_sack  = 64'd0;
-    if (h_peer < NUM_PEERS) begin
-      if (peer_open_valid && peer_open_index == h_peer) begin
-        want_known = 1'b1;
-        want_psn   = OPEN_PSN;
-      end else if (rd_new && rd_peer_q == h_peer) begin
-        want_known = 1'b1;
-        want_psn   = ack_rd_psn;
-        want_sack  = ack_rd_sack;
-      end else begin
-        want_known = state_known[h_peer];
-        want_psn   = state_psn[h_peer];
-        want_sack  = state_sack[h_peer];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      rd_open_q   <= 1'b0;
-      state_known <= '0;
-    end else begin
-      rd_open_q <= peer_open_valid && peer_open_index == ack_rd_peer;
-      for (int q = 0; q < NUM_PEERS; q++) begin
-        if (peer_open_valid && peer_open_index == q) begin
-          state_known[q] <= 1'b1;
-          state_psn[q]   <= OPEN_PSN;
-          state_sack[q]  <= 64'd0;
-        end else if (rd_new && rd_peer_q == q) begin
-          state_known[q] <= 1'b1;
-          state_psn[q]   <= ack_rd_psn;
-          state_sack[q]  <= ack_rd_sack;
-        end
-      end
-    end
-  end
-
-  a_ack_state_open :
-  assert property (take_head && want_known |-> h_ack_psn == want_psn && h_sack == want_sack)
-  else
-    $error(
-        "tx: header to peer %0d bound with ACK PSN %06h, want %06h of its current session",
-        $sampled(
-            h_peer
-        ),
-        $sampled(
-            h_ack_psn
-        ),
-        $sampled(
-            want_psn
-        )
-    );
-
   // Sent events: exactly one for the first beat of each REQ frame, with the
   // peer, PSN and retransmit flag of its descriptor. REQ frames leave in the
   // order their descriptors were taken.
@@ -477,4 +357,14 @@ bind mr_tx_arb mr_tx_arb_chk #(
     .DATA_W(DATA_W),
     .NUM_PEERS(NUM_PEERS),
     .OPEN_PSN(OPEN_PSN)
-) u_tx_arb_chk (.*);
+) u_tx_arb_chk (
+    .*,
+    .first_beat(u_beat.first_beat),
+    .out_valid_reg(u_beat.out_valid_reg),
+    .beat_reg(u_beat.beat_reg),
+    .frame_beats_m1_reg(u_beat.frame_beats_m1_reg),
+    .out_ready(u_beat.out_ready),
+    .need_body(u_beat.need_body),
+    .body_valid(u_beat.body_valid),
+    .open_hold(u_beat.open_hold)
+);

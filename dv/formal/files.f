@@ -11,6 +11,8 @@ ${MR_ROOT}/rtl/mr_rel_retire.v
 ${MR_ROOT}/rtl/mr_rel_retx.v
 ${MR_ROOT}/rtl/mr_rel_credit.v
 ${MR_ROOT}/rtl/mr_reliability.v
+${MR_ROOT}/rtl/mr_tx_arb_head.v
+${MR_ROOT}/rtl/mr_tx_arb_beat.v
 ${MR_ROOT}/rtl/mr_tx_arb.v
 ${MR_ROOT}/rtl/mr_atomic.v
 ${MR_ROOT}/rtl/mr_timer_wheel.v

@@ -178,8 +178,8 @@ module mr_tx_arb_fv #(
   // Follow each header from its choice through the build stages
   wire        resp_take = s_resp_valid && s_resp_ready;
   wire        req_take = s_req_valid && s_req_ready;
-  wire        accept = dut.accept;
-  wire [13:0] sel_last_byte = {1'b0, dut.sel_bytes} + 14'd63;
+  wire        accept = dut.u_head.accept;
+  wire [13:0] sel_last_byte = {1'b0, dut.u_head.sel_bytes} + 14'd63;
   reg         b1_valid;
   reg         b2_valid;
   reg  [ 1:0] b1_type;
@@ -199,10 +199,10 @@ module mr_tx_arb_fv #(
       b1_valid <= accept;
       b2_valid <= b1_valid;
     end
-    b1_type <= dut.sel_type;
-    b1_peer <= dut.sel_peer;
+    b1_type <= dut.u_head.sel_type;
+    b1_peer <= dut.u_head.sel_peer;
     b1_beats_m1 <= sel_last_byte[13:6];
-    b1_single <= (dut.sel_bytes == 13'd0);
+    b1_single <= (dut.u_head.sel_bytes == 13'd0);
     b2_type <= b1_type;
     b2_peer <= b1_peer;
     b2_beats_m1 <= b1_beats_m1;
@@ -262,7 +262,8 @@ module mr_tx_arb_fv #(
         ack_peer   <= ack_req_peer;
       end
     end else if (!ack_covered) begin
-      if (accept && dut.sel_type == TYPE_ACK && dut.sel_peer == ack_peer) ack_covered <= 1'b1;
+      if (accept && dut.u_head.sel_type == TYPE_ACK && dut.u_head.sel_peer == ack_peer)
+        ack_covered <= 1'b1;
       else ack_wait <= ack_wait + 1'b1;
     end
   end
@@ -270,11 +271,11 @@ module mr_tx_arb_fv #(
   // Count the cycles from each ACK request to the next ACK first beat, leaving
   // out MAC stalls and waits for a body beat of the frame in progress
   wire stalled = (m_axis_tx_tvalid && !m_axis_tx_tready) ||
-      (!dut.first_beat && dut.out_ready && dut.need_body && !dut.body_valid) ||
-      (dut.out_ready && dut.open_hold);
+      (!dut.u_beat.first_beat && dut.u_beat.out_ready && dut.u_beat.need_body && !dut.u_beat.body_valid) ||
+      (dut.u_beat.out_ready && dut.u_beat.open_hold);
   wire ack_start = beat && !mac_in_frame && (beat_type == TYPE_ACK);
-  wire [8:0] beats_left = {8'd0, dut.out_valid_reg} + (dut.first_beat ? 9'd0 :
-      {1'b0, dut.frame_beats_m1_reg} + 9'd1 - {1'b0, dut.beat_reg});
+  wire [8:0] beats_left = {8'd0, dut.u_beat.out_valid_reg} + (dut.u_beat.first_beat ? 9'd0 :
+      {1'b0, dut.u_beat.frame_beats_m1_reg} + 9'd1 - {1'b0, dut.u_beat.beat_reg});
   wire [8:0] new_left = beats_left + ACK_WAIT - {8'd0, !stalled};
   reg ack_waiting;
   reg [8:0] ack_left;
@@ -340,12 +341,12 @@ module mr_tx_arb_fv #(
   end
 
   // Classes of the build stages and the queues
-  wire s1_ack = dut.s1_valid_reg && dut.s1_type_reg == TYPE_ACK;
-  wire s1_resp = dut.s1_valid_reg && dut.s1_type_reg == TYPE_RESP;
-  wire s1_req = dut.s1_valid_reg && dut.s1_type_reg == TYPE_REQ;
-  wire s2_ack = dut.s2_valid_reg && dut.s2_type_reg == TYPE_ACK;
-  wire s2_resp = dut.s2_valid_reg && dut.s2_type_reg == TYPE_RESP;
-  wire s2_req = dut.s2_valid_reg && dut.s2_type_reg == TYPE_REQ;
+  wire s1_ack = dut.u_head.s1_valid_reg && dut.u_head.s1_type_reg == TYPE_ACK;
+  wire s1_resp = dut.u_head.s1_valid_reg && dut.u_head.s1_type_reg == TYPE_RESP;
+  wire s1_req = dut.u_head.s1_valid_reg && dut.u_head.s1_type_reg == TYPE_REQ;
+  wire s2_ack = dut.u_head.s2_valid_reg && dut.u_head.s2_type_reg == TYPE_ACK;
+  wire s2_resp = dut.u_head.s2_valid_reg && dut.u_head.s2_type_reg == TYPE_RESP;
+  wire s2_req = dut.u_head.s2_valid_reg && dut.u_head.s2_type_reg == TYPE_REQ;
 
   // No sent event in reset
   always @(posedge clk) begin
@@ -355,39 +356,41 @@ module mr_tx_arb_fv #(
   always @(posedge clk) begin
     if (!init && !rst) begin
       // Build order: ACK, then RESP, then REQ, each while its class has room
-      if (resp_take) assert (!(dut.ack_any && dut.ack_room));
-      if (req_take) assert (!(dut.ack_any && dut.ack_room) && !(s_resp_valid && dut.resp_room));
-      if (dut.ack_any && dut.ack_room) assert (accept && dut.sel_type == TYPE_ACK);
+      if (resp_take) assert (!(dut.u_head.ack_any && dut.u_head.ack_room));
+      if (req_take)
+        assert (!(dut.u_head.ack_any && dut.u_head.ack_room) && !(s_resp_valid && dut.u_head.resp_room));
+      if (dut.u_head.ack_any && dut.u_head.ack_room)
+        assert (accept && dut.u_head.sel_type == TYPE_ACK);
       assert (!(resp_take && req_take));
 
       // Class order at every frame boundary
       if (dut.take_head && dut.next_type != TYPE_ACK)
-        assert (dut.pending_reg == 2'b00 && dut.ack_count_reg == 3'd0 && !ack_req_valid);
+        assert (dut.u_head.pending_reg == 2'b00 && dut.u_head.ack_count_reg == 3'd0 && !ack_req_valid);
       if (dut.take_head && dut.next_type == TYPE_REQ)
-        assert (dut.resp_count_reg == 3'd0 && !s_resp_valid);
+        assert (dut.u_head.resp_count_reg == 3'd0 && !s_resp_valid);
 
       // A chosen header reaches the build stage two cycles later with its class,
       // peer and length
-      assert (dut.s2_valid_reg == b2_valid);
+      assert (dut.u_head.s2_valid_reg == b2_valid);
       if (b2_valid) begin
-        assert (dut.s2_type_reg == b2_type && dut.s2_peer_reg == b2_peer);
-        assert (dut.s2_beats_m1_reg == b2_beats_m1 && dut.s2_single_reg == b2_single);
+        assert (dut.u_head.s2_type_reg == b2_type && dut.u_head.s2_peer_reg == b2_peer);
+        assert (dut.u_head.s2_beats_m1_reg == b2_beats_m1 && dut.u_head.s2_single_reg == b2_single);
       end
 
       // Each class counts its headers in build and queued, at most four
-      assert (dut.ack_count_reg == dut.ack_q_count + s1_ack + s2_ack);
-      assert (dut.resp_count_reg == dut.resp_q_count + s1_resp + s2_resp);
-      assert (dut.req_count_reg == dut.req_q_count + s1_req + s2_req);
-      assert (dut.ack_count_reg <= 3'd4 && dut.resp_count_reg <= 3'd4 && dut.req_count_reg <= 3'd4);
+      assert (dut.u_head.ack_count_reg == dut.u_head.ack_q_count + s1_ack + s2_ack);
+      assert (dut.u_head.resp_count_reg == dut.u_head.resp_q_count + s1_resp + s2_resp);
+      assert (dut.u_head.req_count_reg == dut.u_head.req_q_count + s1_req + s2_req);
+      assert (dut.u_head.ack_count_reg <= 3'd4 && dut.u_head.resp_count_reg <= 3'd4 && dut.u_head.req_count_reg <= 3'd4);
 
       // A header from the build stage is queued behind older ones of its class,
       // and a class starts from its queue head while the queue holds one
-      if (s2_ack && dut.ack_q_valid) assert (dut.ack_q_push);
-      if (s2_resp && dut.resp_q_valid) assert (dut.resp_q_push);
-      if (s2_req && dut.req_q_valid) assert (dut.req_q_push);
-      if (dut.ack_leave) assert (dut.ack_q_valid || s2_ack);
-      if (dut.resp_leave) assert (dut.resp_q_valid || s2_resp);
-      if (dut.req_leave) assert (dut.req_q_valid || s2_req);
+      if (s2_ack && dut.u_head.ack_q_valid) assert (dut.u_head.ack_q_push);
+      if (s2_resp && dut.u_head.resp_q_valid) assert (dut.u_head.resp_q_push);
+      if (s2_req && dut.u_head.req_q_valid) assert (dut.u_head.req_q_push);
+      if (dut.u_head.ack_leave) assert (dut.u_head.ack_q_valid || s2_ack);
+      if (dut.u_head.resp_leave) assert (dut.u_head.resp_q_valid || s2_resp);
+      if (dut.u_head.req_leave) assert (dut.u_head.req_q_valid || s2_req);
 
       // The stream holds a stalled beat
       if (prev_live && prev_stall) assert (m_axis_tx_tvalid && beat_seen == prev_beat);
@@ -416,9 +419,9 @@ module mr_tx_arb_fv #(
       // lands, then the read.
       if (dut.take_head) assert (!(peer_open_valid && open_peer == head_peer));
       if (dut.take_head && rd_new && rd_q_peer == head_peer)
-        assert (dut.h_ack_psn == 24'd0);
+        assert (dut.u_beat.h_ack_psn == 24'd0);
         else if (dut.take_head && state_known[head_peer])
-          assert (dut.h_ack_psn == (state_open[head_peer] ? OPEN_PSN : 24'd0));
+          assert (dut.u_beat.h_ack_psn == (state_open[head_peer] ? OPEN_PSN : 24'd0));
 
       // An ACK request is carried by an ACK frame to its peer in time
       if (LIVE != 0) assert (ack_wait <= ACK_BOUND);

@@ -304,4 +304,25 @@ bind mr_tx_arb mr_tx_arb_sva #(
     .DATA_W(DATA_W),
     .NUM_PEERS(NUM_PEERS),
     .OPEN_PSN(OPEN_PSN)
-) u_tx_arb_sva (.*);
+) u_tx_arb_sva (
+    .*,
+    .accept(u_head.accept),
+    .ack_any(u_head.ack_any),
+    .ack_room(u_head.ack_room),
+    .resp_room(u_head.resp_room),
+    .sel_type(u_head.sel_type),
+    .sel_peer(u_head.sel_peer),
+    .sel_bytes(u_head.sel_bytes),
+    .pending_reg(u_head.pending_reg),
+    .ack_count_reg(u_head.ack_count_reg),
+    .resp_count_reg(u_head.resp_count_reg),
+    .first_beat(u_beat.first_beat),
+    .out_valid_reg(u_beat.out_valid_reg),
+    .out_ready(u_beat.out_ready),
+    .need_body(u_beat.need_body),
+    .body_valid(u_beat.body_valid),
+    .beat_reg(u_beat.beat_reg),
+    .frame_beats_m1_reg(u_beat.frame_beats_m1_reg),
+    .h_ack_psn(u_beat.h_ack_psn),
+    .open_hold(u_beat.open_hold)
+);
