@@ -641,6 +641,22 @@ Data frames carry the ACK fields of their peer but do not clear the bit,
 because the state they carry can have been read before the request. In
 the 512-bit build the header is exactly the first beat.
 
+``mr_tx_arb`` connects two modules. The header of the next frame passes
+between them as separate fields, together with ``next_valid`` and
+``next_type``, and the output part answers with ``take_head`` when the
+first beat loads.
+
+====================  ========================================================
+Module                Contents
+====================  ========================================================
+``mr_tx_arb_head``    pending ACKs and the ACK pick, the class counts, the
+                      build stages with the peer lookup and checksum, the
+                      class queues and the class choice at the boundary
+``mr_tx_arb_beat``    the kept ACK state and its window reads, the header
+                      patch, the beat and body stream, the sent reports and
+                      the frame counters
+====================  ========================================================
+
 Memory port (``mr_axi_port``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
