@@ -1072,9 +1072,12 @@ included. An entry that is not accepted stops the pair there.
   ``trk_*`` with ``trk_done`` and never dispatched. A FENCE flag on a failed
   WQE still starts an epoch, and a failed atomic takes no sequence number.
 * Lane room. A dispatched WQE goes to lane ``(DEST ^ NODE_ID) & 1``. Each
-  lane has an append FIFO in the issue window that takes two entries a
-  cycle, and its ``ready[1]`` means room for two. Two WQEs for the same lane
-  are accepted in one cycle when that lane has room for both.
+  lane has an append FIFO of four entries in the issue window that takes two
+  entries a cycle, and its ``ready[1]`` means room for two. Two WQEs for the
+  same lane are accepted in one cycle when that lane has room for both. Four
+  entries let ``ready[1]`` come from the registered count alone and still
+  take a pair in every cycle in which the packer takes two. With two
+  entries, a lane would take a pair only every other cycle.
 
 Each lane's packer takes up to two appends a cycle on ``s_app_*`` into its
 own append FIFO, which writes the two copies of the next-slot RAM one slot a
@@ -1084,11 +1087,14 @@ absorbs pairs.
 
 The dispatch bound (``QUEUE_LIMIT``, 128) holds per lane. A lane's
 ``s_app_ready[0]`` is low while 128 of its slots wait unformed for open
-destinations, and ``s_app_ready[1]`` while 127 do, counting its append FIFO.
-The open-count scan of a lane visits one of its 64 peers a cycle, so a
-change of state is counted within 65 cycles. A WQE whose lane is at the
-bound stops the pair, even when the other lane has room, because dispatch
-keeps ring order.
+destinations, and ``s_app_ready[1]`` while 127 do, counting the packer's
+append FIFO. The issue window's append FIFO of the lane is not counted, so
+up to 132 dispatched slots of a lane wait unformed for open destinations,
+as doc/interface.rst states. The open-count scan of a lane visits one of its
+64 peers a cycle and applies a change to the count in the cycle after the
+visit, so a change of state is counted within 65 cycles. A WQE whose lane
+FIFO is full stops the pair, even when the other lane has room, because
+dispatch keeps ring order.
 
 The per-epoch counts take the dispatch of up to two WQEs and the
 ``formed_*`` and ``retired_*`` reports of both lanes. The two lanes can

@@ -724,14 +724,22 @@ sent.
 Dispatch bound
 ~~~~~~~~~~~~~~
 
-Requests wait unformed in the queue of their destination. Dispatch takes
-the next WQE in ring order while fewer than 128 requests wait unformed for
-destinations that are open (UP, with room in their credit window and below
-the 256-frame limit). Requests queued for a destination that is not open do
-not count, so a destination that stops taking frames never stops dispatch
-and formation for the others while ring slots remain. A destination's open
-state is sampled by a scan of one destination a cycle, so a change is
-counted within 32 cycles.
+Requests wait unformed in the queue of their destination. A dispatched
+request passes through an append FIFO of two entries before the packer
+takes it into the count of requests that wait unformed for destinations that
+are open (UP, with room in their credit window and below the 256-frame
+limit). The packer takes a request only while that count is below 128, and
+dispatch takes the next WQE in ring order while the append FIFO has room.
+Requests in the append FIFO are dispatched but not counted, so up to 130
+dispatched requests wait unformed for open destinations. Requests queued for
+a destination that is not open do not count, so a destination that stops
+taking frames never stops dispatch and formation for the others while ring
+slots remain.
+
+A destination's open state is sampled by a scan of one destination a cycle,
+and the count follows a change within 33 cycles. A destination that opens
+brings its whole queue into the count, which can then pass 128. The packer
+takes nothing more until formation brings the count below 128 again.
 
 Responder
 ~~~~~~~~~
@@ -899,10 +907,12 @@ on. A destination has one credit window, one PSN space and one queue, all
 served through its port. Each port chooses ACK, RESP and REQ frames at its
 own frame boundaries under the rules of Dispatch and packing. A frame is at
 most 41 beats of 128 bytes, so the ACK wait count of a port never exceeds
-45. The dispatch bound holds per port: a WQE is dispatched while fewer than
-128 requests wait unformed for the open destinations of its port, and a
-change of a destination's open state is counted within 64 cycles. A WQE
-whose port is at the bound waits, and so does every later WQE.
+45. The dispatch bound holds per port. Each port has its own count of
+requests that wait unformed for its open destinations and its own append
+FIFO of four entries, so up to 132 dispatched requests of a port wait
+unformed. The count of a port follows a change of open state within 65
+cycles. A WQE whose port's append FIFO is full waits, and so does every later
+WQE, even when the other port has room.
 
 The masters carry this traffic:
 
