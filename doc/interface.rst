@@ -914,6 +914,14 @@ unformed. The count of a port follows a change of open state within 65
 cycles. A WQE whose port's append FIFO is full waits, and so does every later
 WQE, even when the other port has room.
 
+The large build reaches its rate only when the destinations in use are split
+between the ports. A destination's port is fixed by its node id, so a set of
+destinations that all have the same parity of p ^ NODE_ID is served by
+one port, and the other port carries nothing. For example, node 0 sending
+to nodes 2, 4, ..., 32 uses port 0 alone and can reach at most half the wire
+rate of both ports. The rate target counts both ports and is measured with
+the destinations split evenly.
+
 The masters carry this traffic:
 
 ================================================  =========================
