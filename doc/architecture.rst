@@ -1174,12 +1174,19 @@ mask of the older contexts of the same hash.
   to the owning lane on ``lock_grant``.
 
 Atomics of one lock are therefore granted one at a time, in the order in
-which they took contexts, and in lane order within a cycle. A context
-releases its lock after its write has its B response, or after its read for
-a CAS that writes nothing. The next atomic of the lock reads on its own
-lane's master after that, which needs the memory to show a write to reads of
-both masters once its B response has returned. doc/interface.rst states
-this requirement.
+which they took contexts, and in lane order within a cycle. A lane's queue
+head takes contexts in arrival order, so atomics of one lock from one lane
+are granted in the order they reached that lane. Between the lanes the order
+is that of taking contexts, which depends on the free contexts of each lane
+and not on arrival. At node 0, a FADD from source 4 can wait in lane 0's
+queue while eight FADDs of another lock fill lane 0's contexts, and a FADD
+to the same word from source 3 that arrives later on lane 1 takes a free
+context and is granted first. doc/interface.rst therefore leaves the order
+between ports free. A context releases its lock after its write has its B
+response, or after its read for a CAS that writes nothing. The next atomic
+of the lock reads on its own lane's master after that, which needs the
+memory to show a write to reads of both masters once its B response has
+returned. doc/interface.rst states this requirement.
 
 The DR23 case runs as follows. At node 0, sources 2 and 3 belong to lanes 0
 and 1. Both send a FADD of 1 to word W, and both heads take contexts in cycle

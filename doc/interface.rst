@@ -935,9 +935,9 @@ the responder, RESP data writes, atomics
 ================================================  =========================
 
 Both masters address one memory. A write must be visible to reads on both
-masters once its B response has returned. Atomics on one word from peers of
-both ports are serialized in that order, and a CQE on master 0 can follow
-GET data written through master 1.
+masters once its B response has returned. The serialization of atomics on
+one word from peers of both ports relies on this, and so does a CQE on master
+0 that follows GET data written through master 1.
 
 Up to two WQEs complete in one cycle. Their CQEs still take consecutive CQ
 positions in ring order and may share a beat. When the ring has room for one
@@ -945,10 +945,14 @@ CQE only, the second waits, and CQ_FULL_STALLS counts the cycles in which
 the oldest WQE not yet completed is done and waits for room.
 
 The responder holds up to 8 atomics for each port. Atomics that map to one
-lock execute one at a time in the order in which they reach the responder,
-whichever port they come from, and two that reach it in the same cycle go
-in port order, port 0 first. There is one replay cache for both ports, with
-32 entries for each of the 128 sources.
+lock still execute one at a time, whichever port they come from, so the
+results on a word form one serialization. Atomics of one lock that arrive on
+the same port execute in the order in which they reach that port's
+responder. Between atomics of the two ports the order is free. An atomic
+from one port can execute before an atomic of the same lock that reached the
+other port earlier, for example while the other port's 8 atomics are all
+held. There is one replay cache for both ports, with 32 entries for each of
+the 128 sources.
 
 Ordering
 --------
