@@ -1107,6 +1107,38 @@ records of the next epoch only while ``form_next_ok`` is high and neither
 lane has ``resp_held``, because a GET of the current epoch in one lane can
 land in the buffer that a PUT of the next epoch in the other lane reads.
 
+WQEs held across a DOWN
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The decoder checks that the destination is UP as it takes the header. A WQE
+that passes can then wait before it reaches its lane's queue: in the key
+check stages, in the decoder's result FIFO, as the pair offered to the issue
+window, and in the issue window's lane FIFO. It waits longest when the pair
+is stopped by a full lane FIFO of the other lane. If its peer goes DOWN
+meanwhile, ``peer_down_*`` flushes a queue that does not hold the WQE yet,
+and the peer can be quiet at once. Software could then bring the peer UP
+with a new epoch, and the WQE would be sent in the new session and complete
+OK where doc/interface.rst requires PEER_DOWN.
+
+The large build counts these WQEs in ``peer_busy``. The decoder and the
+issue window drive ``peer_held`` with one bit a peer, set for every peer
+that has a WQE that passed its UP check, from the decoder's take to the
+output of its lane FIFO. The bit must cover a WQE from the cycle after its
+UP check until the packer's ``peer_tx_busy`` covers it, with no cycle
+between. Because the peer cannot leave DOWN while the bit is set, the WQE
+reaches the packer queue while the peer is still DOWN. The scheduler forms
+every queued slot of a peer that is not UP into a flush frame, so
+reliability completes the WQE with PEER_DOWN.
+
+Marking the held WQEs at the DOWN is not used. Every held entry would need a
+mark bit and a compare with each ``peer_down_*``, and a marked slot could
+reach the packer after its peer is UP again, where no path flushes the slot
+of a peer that is UP. Counting adds only the decode of the 16 held entries
+(four in the decoder and four in a lane FIFO, for each way and lane) and
+reuses the flush. In exchange, a reopen waits until the held WQEs of the
+peer reach the packer. That needs formation to other open destinations and,
+for a WQE that waits behind a fence, the retirement of the current epoch.
+
 Commit
 ~~~~~~
 
@@ -1433,7 +1465,8 @@ Module                      Change
                             doc/interface.rst with P = 2 and D = 1,024
 ``mr_engine``               derives ``WAYS`` and ``LANE_PEERS``, holds
                             ``mr_rel_credit``, ``mr_atomic_lock`` and
-                            ``mr_replay_cache``, sums the counters
+                            ``mr_replay_cache``, sums the counters, ORs
+                            ``peer_held`` into ``peer_busy``
 ``mr_regs``                 ``cnt_add`` [63:0], ``hw_down_*`` and
                             ``peer_addr_*`` per lane
 ``mr_sq_fetch``             ``NUM_PORTS``, ``WAYS``, read client and
@@ -1441,11 +1474,12 @@ Module                      Change
                             walk, ``m_wqe_*`` pair
 ``mr_wqe_store``            eight banks, ``img_wr_*`` per master
 ``mr_wqe_decode``           ``WAYS``, ``s_wqe_*`` and ``m_dec_*`` pairs,
-                            ``cnt_wqe_error`` [WAYS-1:0]
+                            ``cnt_wqe_error`` [WAYS-1:0], ``peer_held``
+                            out
 ``mr_issue_window``         ``WAYS``, ``NUM_PORTS``, ``cfg_node_id``, pair
                             inputs, ``trk_*`` pair, an ``m_app_*`` pair per
                             lane, ``formed_*`` and ``retired_*`` per lane,
-                            ``atomic_commit`` [1:0]
+                            ``atomic_commit`` [1:0], ``peer_held`` out
 ``mr_commit``               ``WAYS``, ``NUM_PORTS``, ``trk_*`` pair,
                             ``s_done_*`` and ``result_*`` per lane,
                             ``atomic_commit`` [1:0]
