@@ -1436,20 +1436,41 @@ last, which meets the budget down to one record a frame. This is the
 tightest figure of the build, and the lane's unit rate test must measure it.
 
 The payload tags come from 0.82 to 0.86 reads a cycle over a round trip of
-about 125 cycles. Requests in flight follow from Little's law. A PUT lives
-about 640 cycles from the doorbell to its CQE's B response (two memory
-latencies before its first beat, the HOLD time, the peer's write and the
-CQE write), so 1.711 a cycle need about 1,095 slots' worth of requests,
-which the 1,365 inline PUTs a 4,096-block ring holds.
+about 125 cycles. Requests in flight follow from Little's law. A non-inline
+PUT lives about 640 cycles from the doorbell to its CQE's B response (two
+memory latencies before its first beat, the HOLD time, the peer's write and
+the CQE write). An inline PUT needs no payload read and lives about 525
+cycles, so 1.711 a cycle need about 900 in flight.
 
-The rate test uses inline PUTs. A non-inline 64-byte PUT takes a whole
-1,024-bit beat of its lane's R channel for 64 bytes of payload, so PUTs need
-2.04 to 2.14 beats a cycle against the two R channels' 2. Even with both
-R channels always busy, they would carry at most 1.6 PUTs a cycle, which is
-78.4% of the wire rate at 16 records a frame and 74.8% at 64. An inline PUT
-brings its data with the ring read, 0.75 beats for each PUT, so the R
-channels run at 61% to 64% and the payload pipeline is not needed. The test
-also reports the non-inline figure, which has no target.
+An inline PUT takes three blocks, so a 4,096-block ring holds 1,365 and an
+episode takes 1,536 blocks. The rate bench posts an episode only when all of
+it fits, which is when at most 2,560 blocks (853 PUTs) are outstanding.
+Inline PUTs in flight therefore run from 853 just before a doorbell to
+1,365 just after it, about 1,109 on average. The average is about 23% above
+the 900 needed, and would still carry 1.73 PUTs a cycle at the non-inline
+life of 640 cycles. Just before a doorbell the count is 5% below the need,
+so the lane queues can run short for a while in each episode, and the rate
+test must report its lowest and mean ring occupancy beside the rate.
+
+The rate test uses inline PUTs, as the plan of the project sets
+(Meadowlark-RMA architecture, Budgets), and reports the non-inline figure
+beside it without a target. A non-inline 64-byte PUT with a 64-byte aligned
+LADDR costs 1.25 read beats, a whole 1,024-bit beat for its payload and a
+quarter of a ring line for its WQE. The two R channels carry 2 beats a
+cycle, so at most 1.6 non-inline PUTs a cycle. A frame of n records costs
+80 + 84/n wire bytes a PUT, so 1.6 PUTs a cycle give 136.4 bytes a cycle at
+16 records a frame (78.4% of 173.9) and 74.8% at 64. The target is reached
+only with frames of 12 records or fewer. Each master is also overloaded on
+its own, with 0.82 to 0.86 beats a cycle of its lane's payload reads and
+0.20 to 0.21 of ring reads, 1.02 to 1.07 in all. An inline PUT brings its
+data with the ring read, 0.75 beats for each PUT, so the R channels run at
+61% to 64% and the payload pipeline is not needed.
+
+Merging the payload reads of PUTs whose LADDRs share a 128-byte line would
+raise the non-inline figure, and it is not built. It helps only when
+software places neighbouring payloads in one line, and in the rate bench
+consecutive slots go to different lanes, so a merged beat would have to be
+written into the payload buffers of both lanes.
 
 Modules and ports
 ~~~~~~~~~~~~~~~~~
