@@ -7,9 +7,11 @@ Each finding of these two has its failing case, its severity, the fix that is
 now in the design and the test or run that covers it. A third review, of the
 TX arbiter, atomic execution and the RAM input registers, worked from the
 documents alone and added four cases. Checked against the design, three
-are not faults, and the fourth belongs to the large build. A test name refers to
-``dv/tests.list``. Where the feature comes in a later release, the row says
-so.
+are not faults, and the fourth belongs to the large build. A fourth review
+worked through the large build's design, with the small build's RTL to settle
+its facts, and added five cases. A test name refers to ``dv/tests.list``.
+Where the feature comes in a later release, the row says so, and the rows of
+the fourth review name the test that will cover them.
 
 First review
 ------------
@@ -234,6 +236,97 @@ the cache after 32 later atomics or a new epoch, atomics against PUTs and
 GETs across a fence, a read and a write through ``IN_REG``, the WQE image
 read after the last block of its WQE is written, and the three-entry queue
 at one word a cycle.
+
+Fourth review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR25
+     - The large build's rate is measured with 64-byte PUTs that are not
+       inline, as in the small build. Each costs 1.25 read beats (its
+       payload beat and a quarter of a ring line), so the two R channels
+       carry at most 1.6 a cycle, which is 78.4% of both ports at 16
+       records a frame and 74.8% at 64. The budget also counted 1,365
+       inline PUTs in flight, where posting whole episodes keeps 853 to
+       1,365.
+     - target
+     - No change to the target. The rate test uses inline PUTs and reports
+       the non-inline figure beside it, as the plan sets. The architecture
+       guide gives the arithmetic, the in-flight range (about 1,109 on
+       average against about 900 needed) and the reason merged payload
+       reads are not built.
+     - Large build comes in a later release. The rate test of the large
+       bench (``top_large_rate_s1``) measures inline PUTs against 80%
+       and reports the non-inline figure and the lowest and mean ring
+       occupancy.
+   * - DR26
+     - Node 0 sends 64-byte PUTs to nodes 2, 4, ..., 32. Every destination
+       has (p ^ NODE_ID) & 1 equal to 0, so port 1 carries nothing and the
+       rate peaks at 50% of both ports.
+     - capacity
+     - No change to the port map. The specification states that the large
+       build reaches its rate only with the destinations split between the
+       ports, with this example. No per-peer port bit is added.
+     - Large build comes in a later release. ``top_large_rate_s1`` splits
+       its 16 destinations eight to a port. A directed top test of the
+       large bench (``top_large_one_port_s1``) sends to this set and checks
+       that every frame leaves on port 0.
+   * - DR27
+     - At node 0, eight FADDs of one lock from source 2 hold lane 0's
+       contexts. A FADD to word W from source 4 waits in lane 0, and a FADD
+       to W from source 3 that arrives later on lane 1 takes a free context
+       and executes first. The specification ordered atomics of one lock by
+       arrival at the responder, across both ports.
+     - specification
+     - Atomics of one lock from one port execute in arrival order, and the
+       order between ports is free. The results on a word still form one
+       serialization, so no value is wrong.
+     - Large build comes in a later release. A directed top test of the
+       large bench (``top_large_atomic_ports_s1``) runs this case and
+       checks the order within each port and one serialization of the
+       results on W.
+   * - DR28
+     - At node 0, lane 0 is at its bound. Slot 100 is a PUT to peer 2 (lane
+       0) and slot 101 a PUT to peer 3 (lane 1). Both pass the UP check, and
+       slot 101 waits behind slot 100. Peer 3 goes DOWN, is quiet at once
+       because no lane holds a request for it, and is brought UP with a new
+       epoch. Slot 101 is then sent in the new session and completes OK
+       instead of PEER_DOWN.
+     - corruption
+     - A WQE that passed its UP check keeps its peer busy (``peer_held``)
+       until it reaches its lane's queue, which it then does while the peer
+       is DOWN, and the packer flushes it with PEER_DOWN. The small build
+       has the same window in the decoder's output register and the issue
+       window's two-entry append FIFO, where it opens while other peers fill
+       the bound.
+     - Large build comes in a later release. A directed top test of the
+       large bench (``top_large_down_held_s1``) posts this sequence and
+       checks that slot 101 completes with PEER_DOWN and that peer 3
+       receives nothing of it. In the small build, a directed top test of
+       the same sequence with the bound filled by other peers.
+   * - DR29
+     - The specification counted a change of open state within 32 cycles
+       (64 in the large build), but the scan applies a change in the cycle
+       after its visit, so the count moves up to 33 (65) cycles later.
+       Requests in the issue window's append FIFO are dispatched but not
+       counted, so 130 dispatched requests can wait unformed for open
+       destinations against a stated 128.
+     - specification
+     - The specification gives 33 and 65 cycles and a bound of 128 plus the
+       append FIFO's depth, which is 130 in the small build and 132 a port
+       in the large build, whose lane FIFOs hold four entries.
+     - ``a_open_wait`` and ``a_dispatch_bound`` in every test that binds
+       the queue checker, ``unit_packer_bound_s6``, ``top_stall_peer_s1``.
+       The 33-cycle figure has no check of its own yet. Large build: a
+       directed top test of the large bench (``top_large_bound_s1``).
 
 Protocol models
 ---------------
