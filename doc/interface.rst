@@ -910,7 +910,7 @@ most 41 beats of 128 bytes, so the ACK wait count of a port never exceeds
 45. The dispatch bound holds per port. Each port has its own count of
 requests that wait unformed for its open destinations and its own append
 FIFO of four entries, so up to 132 dispatched requests of a port wait
-unformed. The count of a port follows a change of open state within 65
+unformed for its open destinations. The count of a port follows a change of open state within 65
 cycles. A WQE whose port's append FIFO is full waits, and so does every later
 WQE, even when the other port has room.
 
