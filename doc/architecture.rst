@@ -1088,9 +1088,12 @@ included. An entry that is not accepted stops the pair there.
   ``trk_*`` with ``trk_done`` and never dispatched. A FENCE flag on a failed
   WQE still starts an epoch, and a failed atomic takes no sequence number.
 * Lane room. A dispatched WQE goes to lane ``(DEST ^ NODE_ID) & 1``. Each
-  lane has an append FIFO in the issue window that takes two entries a
-  cycle, and its ``ready[1]`` means room for two. Two WQEs for the same lane
-  are accepted in one cycle when that lane has room for both.
+  lane has an append FIFO of four entries in the issue window that takes two
+  entries a cycle, and its ``ready[1]`` means room for two. Two WQEs for the
+  same lane are accepted in one cycle when that lane has room for both. Four
+  entries let ``ready[1]`` come from the registered count alone and still
+  take a pair in every cycle in which the packer takes two. With two
+  entries, a lane would take a pair only every other cycle.
 
 Each lane's packer takes up to two appends a cycle on ``s_app_*`` into its
 own append FIFO, which writes the two copies of the next-slot RAM one slot a
@@ -1100,11 +1103,14 @@ absorbs pairs.
 
 The dispatch bound (``QUEUE_LIMIT``, 128) holds per lane. A lane's
 ``s_app_ready[0]`` is low while 128 of its slots wait unformed for open
-destinations, and ``s_app_ready[1]`` while 127 do, counting its append FIFO.
-The open-count scan of a lane visits one of its 64 peers a cycle, so a
-change of state is counted within 65 cycles. A WQE whose lane is at the
-bound stops the pair, even when the other lane has room, because dispatch
-keeps ring order.
+destinations, and ``s_app_ready[1]`` while 127 do, counting the packer's
+append FIFO. The issue window's append FIFO of the lane is not counted, so
+up to 132 dispatched slots of a lane wait unformed for open destinations,
+as doc/interface.rst states. The open-count scan of a lane visits one of its
+64 peers a cycle and applies a change to the count in the cycle after the
+visit, so a change of state is counted within 65 cycles. A WQE whose lane
+FIFO is full stops the pair, even when the other lane has room, because
+dispatch keeps ring order.
 
 The per-epoch counts take the dispatch of up to two WQEs and the
 ``formed_*`` and ``retired_*`` reports of both lanes. The two lanes can
@@ -1116,6 +1122,38 @@ sees one add and one subtract in a stage. A late subtract only delays
 records of the next epoch only while ``form_next_ok`` is high and neither
 lane has ``resp_held``, because a GET of the current epoch in one lane can
 land in the buffer that a PUT of the next epoch in the other lane reads.
+
+WQEs held across a DOWN
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The decoder checks that the destination is UP as it takes the header. A WQE
+that passes can then wait before it reaches its lane's queue: in the key
+check stages, in the decoder's result FIFO, as the pair offered to the issue
+window, and in the issue window's lane FIFO. It waits longest when the pair
+is stopped by a full lane FIFO of the other lane. If its peer goes DOWN
+meanwhile, ``peer_down_*`` flushes a queue that does not hold the WQE yet,
+and the peer can be quiet at once. Software could then bring the peer UP
+with a new epoch, and the WQE would be sent in the new session and complete
+OK where doc/interface.rst requires PEER_DOWN.
+
+The large build counts these WQEs in ``peer_busy``. The decoder and the
+issue window drive ``peer_held`` with one bit a peer, set for every peer
+that has a WQE that passed its UP check, from the decoder's take to the
+output of its lane FIFO. The bit must cover a WQE from the cycle after its
+UP check until the packer's ``peer_tx_busy`` covers it, with no cycle
+between. Because the peer cannot leave DOWN while the bit is set, the WQE
+reaches the packer queue while the peer is still DOWN. The scheduler forms
+every queued slot of a peer that is not UP into a flush frame, so
+reliability completes the WQE with PEER_DOWN.
+
+Marking the held WQEs at the DOWN is not used. Every held entry would need a
+mark bit and a compare with each ``peer_down_*``, and a marked slot could
+reach the packer after its peer is UP again, where no path flushes the slot
+of a peer that is UP. Counting adds only the decode of the 16 held entries
+(four in the decoder and four in a lane FIFO, for each way and lane) and
+reuses the flush. In exchange, a reopen waits until the held WQEs of the
+peer reach the packer. That needs formation to other open destinations and,
+for a WQE that waits behind a fence, the retirement of the current epoch.
 
 Commit
 ~~~~~~
@@ -1184,12 +1222,19 @@ mask of the older contexts of the same hash.
   to the owning lane on ``lock_grant``.
 
 Atomics of one lock are therefore granted one at a time, in the order in
-which they took contexts, and in lane order within a cycle. A context
-releases its lock after its write has its B response, or after its read for
-a CAS that writes nothing. The next atomic of the lock reads on its own
-lane's master after that, which needs the memory to show a write to reads of
-both masters once its B response has returned. doc/interface.rst states
-this requirement.
+which they took contexts, and in lane order within a cycle. A lane's queue
+head takes contexts in arrival order, so atomics of one lock from one lane
+are granted in the order they reached that lane. Between the lanes the order
+is that of taking contexts, which depends on the free contexts of each lane
+and not on arrival. At node 0, a FADD from source 4 can wait in lane 0's
+queue while eight FADDs of another lock fill lane 0's contexts, and a FADD
+to the same word from source 3 that arrives later on lane 1 takes a free
+context and is granted first. doc/interface.rst therefore leaves the order
+between ports free. A context releases its lock after its write has its B
+response, or after its read for a CAS that writes nothing. The next atomic
+of the lock reads on its own lane's master after that, which needs the
+memory to show a write to reads of both masters once its B response has
+returned. doc/interface.rst states this requirement.
 
 The DR23 case runs as follows. At node 0, sources 2 and 3 belong to lanes 0
 and 1. Both send a FADD of 1 to word W, and both heads take contexts in cycle
@@ -1407,20 +1452,41 @@ last, which meets the budget down to one record a frame. This is the
 tightest figure of the build, and the lane's unit rate test must measure it.
 
 The payload tags come from 0.82 to 0.86 reads a cycle over a round trip of
-about 125 cycles. Requests in flight follow from Little's law. A PUT lives
-about 640 cycles from the doorbell to its CQE's B response (two memory
-latencies before its first beat, the HOLD time, the peer's write and the
-CQE write), so 1.711 a cycle need about 1,095 slots' worth of requests,
-which the 1,365 inline PUTs a 4,096-block ring holds.
+about 125 cycles. Requests in flight follow from Little's law. A non-inline
+PUT lives about 640 cycles from the doorbell to its CQE's B response (two
+memory latencies before its first beat, the HOLD time, the peer's write and
+the CQE write). An inline PUT needs no payload read and lives about 525
+cycles, so 1.711 a cycle need about 900 in flight.
 
-The rate test uses inline PUTs. A non-inline 64-byte PUT takes a whole
-1,024-bit beat of its lane's R channel for 64 bytes of payload, so PUTs need
-2.04 to 2.14 beats a cycle against the two R channels' 2. Even with both
-R channels always busy, they would carry at most 1.6 PUTs a cycle, which is
-78.4% of the wire rate at 16 records a frame and 74.8% at 64. An inline PUT
-brings its data with the ring read, 0.75 beats for each PUT, so the R
-channels run at 61% to 64% and the payload pipeline is not needed. The test
-also reports the non-inline figure, which has no target.
+An inline PUT takes three blocks, so a 4,096-block ring holds 1,365 and an
+episode takes 1,536 blocks. The rate bench posts an episode only when all of
+it fits, which is when at most 2,560 blocks (853 PUTs) are outstanding.
+Inline PUTs in flight therefore run from 853 just before a doorbell to
+1,365 just after it, about 1,109 on average. The average is about 23% above
+the 900 needed, and would still carry 1.73 PUTs a cycle at the non-inline
+life of 640 cycles. Just before a doorbell the count is 5% below the need,
+so the lane queues can run short for a while in each episode, and the rate
+test must report its lowest and mean ring occupancy beside the rate.
+
+The rate test uses inline PUTs, as the plan of the project sets
+(Meadowlark-RMA architecture, Budgets), and reports the non-inline figure
+beside it without a target. A non-inline 64-byte PUT with a 64-byte aligned
+LADDR costs 1.25 read beats, a whole 1,024-bit beat for its payload and a
+quarter of a ring line for its WQE. The two R channels carry 2 beats a
+cycle, so at most 1.6 non-inline PUTs a cycle. A frame of n records costs
+80 + 84/n wire bytes a PUT, so 1.6 PUTs a cycle give 136.4 bytes a cycle at
+16 records a frame (78.4% of 173.9) and 74.8% at 64. The target is reached
+only with frames of 12 records or fewer. Each master is also overloaded on
+its own, with 0.82 to 0.86 beats a cycle of its lane's payload reads and
+0.20 to 0.21 of ring reads, 1.02 to 1.07 in all. An inline PUT brings its
+data with the ring read, 0.75 beats for each PUT, so the R channels run at
+61% to 64% and the payload pipeline is not needed.
+
+Merging the payload reads of PUTs whose LADDRs share a 128-byte line would
+raise the non-inline figure, and it is not built. It helps only when
+software places neighbouring payloads in one line, and in the rate bench
+consecutive slots go to different lanes, so a merged beat would have to be
+written into the payload buffers of both lanes.
 
 Modules and ports
 ~~~~~~~~~~~~~~~~~
@@ -1436,7 +1502,8 @@ Module                      Change
                             doc/interface.rst with P = 2 and D = 1,024
 ``mr_engine``               derives ``WAYS`` and ``LANE_PEERS``, holds
                             ``mr_rel_credit``, ``mr_atomic_lock`` and
-                            ``mr_replay_cache``, sums the counters
+                            ``mr_replay_cache``, sums the counters, ORs
+                            ``peer_held`` into ``peer_busy``
 ``mr_regs``                 ``cnt_add`` [63:0], ``hw_down_*`` and
                             ``peer_addr_*`` per lane
 ``mr_sq_fetch``             ``NUM_PORTS``, ``WAYS``, read client and
@@ -1444,11 +1511,12 @@ Module                      Change
                             walk, ``m_wqe_*`` pair
 ``mr_wqe_store``            eight banks, ``img_wr_*`` per master
 ``mr_wqe_decode``           ``WAYS``, ``s_wqe_*`` and ``m_dec_*`` pairs,
-                            ``cnt_wqe_error`` [WAYS-1:0]
+                            ``cnt_wqe_error`` [WAYS-1:0], ``peer_held``
+                            out
 ``mr_issue_window``         ``WAYS``, ``NUM_PORTS``, ``cfg_node_id``, pair
                             inputs, ``trk_*`` pair, an ``m_app_*`` pair per
                             lane, ``formed_*`` and ``retired_*`` per lane,
-                            ``atomic_commit`` [1:0]
+                            ``atomic_commit`` [1:0], ``peer_held`` out
 ``mr_commit``               ``WAYS``, ``NUM_PORTS``, ``trk_*`` pair,
                             ``s_done_*`` and ``result_*`` per lane,
                             ``atomic_commit`` [1:0]

@@ -724,14 +724,22 @@ sent.
 Dispatch bound
 ~~~~~~~~~~~~~~
 
-Requests wait unformed in the queue of their destination. Dispatch takes
-the next WQE in ring order while fewer than 128 requests wait unformed for
-destinations that are open (UP, with room in their credit window and below
-the 256-frame limit). Requests queued for a destination that is not open do
-not count, so a destination that stops taking frames never stops dispatch
-and formation for the others while ring slots remain. A destination's open
-state is sampled by a scan of one destination a cycle, so a change is
-counted within 32 cycles.
+Requests wait unformed in the queue of their destination. A dispatched
+request passes through an append FIFO of two entries before the packer
+takes it into the count of requests that wait unformed for destinations that
+are open (UP, with room in their credit window and below the 256-frame
+limit). The packer takes a request only while that count is below 128, and
+dispatch takes the next WQE in ring order while the append FIFO has room.
+Requests in the append FIFO are dispatched but not counted, so up to 130
+dispatched requests wait unformed for open destinations. Requests queued for
+a destination that is not open do not count, so a destination that stops
+taking frames never stops dispatch and formation for the others while ring
+slots remain.
+
+A destination's open state is sampled by a scan of one destination a cycle,
+and the count follows a change within 33 cycles. A destination that opens
+brings its whole queue into the count, which can then pass 128. The packer
+takes nothing more until formation brings the count below 128 again.
 
 Responder
 ~~~~~~~~~
@@ -899,10 +907,20 @@ on. A destination has one credit window, one PSN space and one queue, all
 served through its port. Each port chooses ACK, RESP and REQ frames at its
 own frame boundaries under the rules of Dispatch and packing. A frame is at
 most 41 beats of 128 bytes, so the ACK wait count of a port never exceeds
-45. The dispatch bound holds per port: a WQE is dispatched while fewer than
-128 requests wait unformed for the open destinations of its port, and a
-change of a destination's open state is counted within 64 cycles. A WQE
-whose port is at the bound waits, and so does every later WQE.
+45. The dispatch bound holds per port. Each port has its own count of
+requests that wait unformed for its open destinations and its own append
+FIFO of four entries, so up to 132 dispatched requests of a port wait
+unformed for its open destinations. The count of a port follows a change of open state within 65
+cycles. A WQE whose port's append FIFO is full waits, and so does every later
+WQE, even when the other port has room.
+
+The large build reaches its rate only when the destinations in use are split
+between the ports. A destination's port is fixed by its node id, so a set of
+destinations that all have the same parity of p ^ NODE_ID is served by
+one port, and the other port carries nothing. For example, node 0 sending
+to nodes 2, 4, ..., 32 uses port 0 alone and can reach at most half the wire
+rate of both ports. The rate target counts both ports and is measured with
+the destinations split evenly.
 
 The masters carry this traffic:
 
@@ -917,9 +935,9 @@ the responder, RESP data writes, atomics
 ================================================  =========================
 
 Both masters address one memory. A write must be visible to reads on both
-masters once its B response has returned. Atomics on one word from peers of
-both ports are serialized in that order, and a CQE on master 0 can follow
-GET data written through master 1.
+masters once its B response has returned. The serialization of atomics on
+one word from peers of both ports relies on this, and so does a CQE on master
+0 that follows GET data written through master 1.
 
 Up to two WQEs complete in one cycle. Their CQEs still take consecutive CQ
 positions in ring order and may share a beat. When the ring has room for one
@@ -927,10 +945,14 @@ CQE only, the second waits, and CQ_FULL_STALLS counts the cycles in which
 the oldest WQE not yet completed is done and waits for room.
 
 The responder holds up to 8 atomics for each port. Atomics that map to one
-lock execute one at a time in the order in which they reach the responder,
-whichever port they come from, and two that reach it in the same cycle go
-in port order, port 0 first. There is one replay cache for both ports, with
-32 entries for each of the 128 sources.
+lock still execute one at a time, whichever port they come from, so the
+results on a word form one serialization. Atomics of one lock that arrive on
+the same port execute in the order in which they reach that port's
+responder. Between atomics of the two ports the order is free. An atomic
+from one port can execute before an atomic of the same lock that reached the
+other port earlier, for example while the other port's 8 atomics are all
+held. There is one replay cache for both ports, with 32 entries for each of
+the 128 sources.
 
 Ordering
 --------
