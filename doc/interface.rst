@@ -574,9 +574,9 @@ Dispatch and packing
 ~~~~~~~~~~~~~~~~~~~~
 
 Each valid WQE is appended to a queue for its destination. Several requests
-for one destination are packed into one REQ frame, in ring order. At most 128
-requests wait in the queues of open destinations before they are formed into
-frames (see Dispatch bound below), and further WQEs wait in the ring until
+for one destination are packed into one REQ frame, in ring order. A bounded
+number of requests wait in the queues of open destinations before they are
+formed into frames (see Dispatch bound below), and further WQEs wait in the ring until
 formation takes some. This keeps the requests of a later doorbell out of the
 frames of an earlier one, so that completions return in step with
 submission. A frame is
