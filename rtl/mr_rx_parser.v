@@ -245,8 +245,8 @@ module mr_rx_parser #(
       .idle(check_idle)
   );
 
-  wire             frame_commit = verdict_valid && verdict_commit;
-  wire             frame_drop = verdict_valid && !verdict_commit;
+  wire frame_commit = verdict_valid && verdict_commit;
+  wire frame_drop = verdict_valid && !verdict_commit;
 
   // Attach the key result to the committed frame. The key checks of a last
   // beat settle exactly when its verdict is valid, and hold until the next
@@ -255,10 +255,8 @@ module mr_rx_parser #(
   localparam integer KEY_W = 1 + 7;
   localparam integer DF_W = KEY_W + CF_W;
 
-  wire frame_has_body = (verdict_rows != {BEAT_W{1'b0}});
-  wire [DF_W-1:0] commit_desc = {
-    walk_key_fail && frame_has_body, walk_key_index, verdict_desc
-  };
+  wire             frame_has_body = (verdict_rows != {BEAT_W{1'b0}});
+  wire [ DF_W-1:0] commit_desc = {walk_key_fail && frame_has_body, walk_key_index, verdict_desc};
 
   // Move the buffer pointers
   reg  [PTR_W-1:0] wr_ptr_reg;

@@ -92,8 +92,7 @@ module mr_rx_window #(
   wire p1_behind = &p1_dist_hi_reg;
   wire p1_open_hit = peer_open_valid && (open_src == p1_src_reg);
   // A new frame refused by a key check is classified as new but never marked
-  wire p1_accept = p1_valid_reg && p1_in_window && !p1_cpl_reg && !p1_rcv_reg &&
-      !p1_key_fail_reg;
+  wire p1_accept = p1_valid_reg && p1_in_window && !p1_cpl_reg && !p1_rcv_reg && !p1_key_fail_reg;
   reg [1:0] p1_result;
 
   always @* begin
