@@ -115,8 +115,8 @@ module tb_axi_mem #(
     for (int b = first; b <= last; b++)
     if (strb[b] && !remote_writable(NODE, line * 64 + b, line * 64 + b)) outside++;
     check(outside == 0, $sformatf(
-          "node %0d responder write (client %0d) at line %h lands %0d bytes outside every window with remote write or atomic rights",
-          NODE, client, line, outside));
+          "node %0d responder write (client %0d) at %h lands %0d bytes outside every window with remote write or atomic rights",
+          NODE, client, line * 64, outside));
   endfunction
 
   function automatic void log_access(int kind, burst_t b);

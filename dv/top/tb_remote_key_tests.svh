@@ -1,9 +1,10 @@
 // Remote key tests, included in tb_tests
 
-// Window 6 of every engine grants remote write alone over 4 KB of its own
+// Window 6 of every engine grants remote write alone over 4 KB below the remote windows, so a
+// byte past its end lies outside every window with remote rights
 localparam int RKEY_WINDOW = 6;
 localparam int RKEY_TAG = 'h066;
-localparam longint unsigned RKEY_BASE = TARGET_BASE + 64'h1000_0000;
+localparam longint unsigned RKEY_BASE = TARGET_BASE - 64'h1000_0000;
 localparam int RKEY_BYTES = 4096;
 
 // Node 7 is a peer of the last engine that no engine plays, and sends it raw frames
