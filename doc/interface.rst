@@ -266,8 +266,9 @@ In this release the register file has all 64 indexes, but only counters 0
 to 17, 20 to 29, 32 to 40 and 43 count. Counters 18, 19, 30, 31, 41, 42
 and 44 to 61 stay at zero, because NAKs, the second port, the split of
 RX_BAD_ACK and of RETRANSMITS, the throttle counts, the counts by frame type
-and the byte counts are not reported to the register file yet. RETRY_LIMIT counts every destination that the hardware takes DOWN,
-which only the retry limit does while NAKs are not built.
+and the byte counts are not reported to the register file yet.
+RETRY_LIMIT counts every destination that the hardware takes DOWN, which
+only the retry limit does while NAKs are not built.
 
 Frame bytes are counted as they cross the stream port, from the destination
 MAC address to the last payload byte. A frame is counted as sent when the MAC
