@@ -537,7 +537,8 @@ The record key checks run beside the walk, so a frame of 64 GETs costs no
 more cycles than its beats. Each of the four granules of a beat has its own
 ``mr_key_check``, fed from a register stage that holds the granule's RKEY,
 RADDR, LENGTH (8 for an atomic), right and alignment flag as if it were a
-header. The chain marks which granules are headers and the index of each,
+header. The key table from the register file drives all four checks, and
+its path into the first check stage is the parser's worst in layout. The chain marks which granules are headers and the index of each,
 and these marks are delayed by the check latency to meet the results. In a
 REQ frame, a header that fails its check or is a misaligned FADD or CAS sets
 the frame's key-fail flag, and the first such header sets its record index.
