@@ -266,9 +266,148 @@ module mr_rx_window #(
     end
   end
 
-  // Hold each ACK request until no completion or advance of its source is
-  // pending. The ACK is built from the state that TX reads afterwards, so an
-  // early release would send a stale ACK PSN and lose the acknowledgment.
+  // Report the SACK bitmap of each source from a snapshot of its window. A
+  // completed bit is reported only below the oldest received, uncompleted
+  // PSN, and the frame at the ACK PSN blocks every bit once received. A clear
+  // bit below a set one therefore names a PSN that was not received, even
+  // though frames complete out of order.
+  reg [NUM_PEERS*MR_PSN_W-1:0] report_psn_reg;
+  reg [NUM_PEERS*MR_SACK_W-1:0] report_sack_reg;
+  reg [NUM_PEERS-1:0] stale_reg;
+  reg [NUM_PEERS-1:0] ack_stale_reg;
+
+  // Pick a stale source, round robin from the last one taken
+  reg [SRC_W-1:0] report_last_reg;
+  reg [NUM_PEERS-1:0] report_after;
+  reg [NUM_PEERS-1:0] report_upper;
+  reg report_pick_valid;
+  reg [SRC_W-1:0] report_pick_src;
+  integer t;
+
+  always @* begin
+    for (t = 0; t < NUM_PEERS; t = t + 1) begin
+      report_after[t] = (t[SRC_W-1:0] > report_last_reg);
+    end
+    report_upper = stale_reg & report_after;
+    report_pick_valid = 1'b0;
+    report_pick_src = {SRC_W{1'b0}};
+    for (t = NUM_PEERS - 1; t >= 0; t = t - 1) begin
+      if (stale_reg[t]) begin
+        report_pick_valid = 1'b1;
+        report_pick_src   = t[SRC_W-1:0];
+      end
+    end
+    for (t = NUM_PEERS - 1; t >= 0; t = t - 1) begin
+      if (report_upper[t]) report_pick_src = t[SRC_W-1:0];
+    end
+  end
+
+  // Read the window of the picked source
+  reg copy_valid_reg;
+  reg [SRC_W-1:0] copy_src_reg;
+  reg copy_ack_change_reg;
+
+  wire [MR_PSN_W-1:0] copy_ack = ack_psn_reg[copy_src_reg*MR_PSN_W+:MR_PSN_W];
+  wire [WIN-1:0] copy_cpl = cpl_reg[copy_src_reg*WIN+:WIN];
+  wire [WIN-1:0] copy_rcv = rcv_reg[copy_src_reg*WIN+:WIN];
+  wire [IDX_W-1:0] copy_base = copy_ack[IDX_W-1:0];
+  reg [MR_SACK_W-1:0] copy_done;
+  reg [MR_SACK_W-1:0] copy_block;
+  integer m;
+
+  always @* begin
+    for (m = 0; m < MR_SACK_W; m = m + 1) begin
+      copy_done[m] = copy_cpl[copy_base+m[IDX_W-1:0]+1'b1];
+    end
+    copy_block[0] = copy_rcv[copy_base];
+    for (m = 1; m < MR_SACK_W; m = m + 1) begin
+      copy_block[m] = copy_rcv[copy_base+m[IDX_W-1:0]] && !copy_done[m-1];
+    end
+  end
+
+  reg mask_valid_reg;
+  reg [SRC_W-1:0] mask_src_reg;
+  reg [MR_PSN_W-1:0] mask_ack_reg;
+  reg [MR_SACK_W-1:0] mask_done_reg;
+  reg [MR_SACK_W-1:0] mask_block_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      report_last_reg <= {SRC_W{1'b0}};
+      copy_valid_reg  <= 1'b0;
+      mask_valid_reg  <= 1'b0;
+    end else begin
+      if (report_pick_valid) report_last_reg <= report_pick_src;
+      copy_valid_reg <= report_pick_valid && !(peer_open_valid && open_src == report_pick_src);
+      mask_valid_reg <= copy_valid_reg && !(peer_open_valid && open_src == copy_src_reg);
+    end
+    copy_src_reg <= report_pick_src;
+    copy_ack_change_reg <= ack_stale_reg[report_pick_src];
+    mask_src_reg <= copy_src_reg;
+    mask_ack_reg <= copy_ack;
+    mask_done_reg <= copy_done;
+    mask_block_reg <= copy_block;
+  end
+
+  // Mask the completed bits at and above the first blocking PSN
+  reg [MR_SACK_W-1:0] mask_seen;
+  always @* begin
+    mask_seen = mask_block_reg;
+    mask_seen = mask_seen | (mask_seen << 1);
+    mask_seen = mask_seen | (mask_seen << 2);
+    mask_seen = mask_seen | (mask_seen << 4);
+    mask_seen = mask_seen | (mask_seen << 8);
+    mask_seen = mask_seen | (mask_seen << 16);
+    mask_seen = mask_seen | (mask_seen << 32);
+  end
+
+  wire report_write = mask_valid_reg && !(peer_open_valid && open_src == mask_src_reg);
+  wire [MR_SACK_W-1:0] mask_sack = mask_done_reg & ~mask_seen;
+
+  // Mark sources whose report misses a change, and write the report
+  wire adv_moved = adv_write && (adv_step != 3'd0);
+  wire accept_hit = p1_accept && !p1_open_hit;
+  integer u;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      report_psn_reg <= {NUM_PEERS{OPEN_PSN}};
+      report_sack_reg <= {(NUM_PEERS * MR_SACK_W) {1'b0}};
+      stale_reg <= {NUM_PEERS{1'b0}};
+      ack_stale_reg <= {NUM_PEERS{1'b0}};
+    end else begin
+      for (u = 0; u < NUM_PEERS; u = u + 1) begin
+        if (report_pick_valid && report_pick_src == u[SRC_W-1:0]) begin
+          stale_reg[u] <= 1'b0;
+          ack_stale_reg[u] <= 1'b0;
+        end
+        if (report_write && mask_src_reg == u[SRC_W-1:0]) begin
+          report_psn_reg[u*MR_PSN_W+:MR_PSN_W] <= mask_ack_reg;
+          report_sack_reg[u*MR_SACK_W+:MR_SACK_W] <= mask_sack;
+        end
+        if ((accept_hit && p1_src_reg == u[SRC_W-1:0])
+            || (cmp_valid && cmp_idx_src == u[SRC_W-1:0])
+            || (adv_moved && adv_w_src_reg == u[SRC_W-1:0])) begin
+          stale_reg[u] <= 1'b1;
+        end
+        if ((cmp_valid && cmp_idx_src == u[SRC_W-1:0])
+            || (adv_moved && adv_w_src_reg == u[SRC_W-1:0])) begin
+          ack_stale_reg[u] <= 1'b1;
+        end
+        if (peer_open_valid && open_src == u[SRC_W-1:0]) begin
+          report_psn_reg[u*MR_PSN_W+:MR_PSN_W] <= OPEN_PSN;
+          report_sack_reg[u*MR_SACK_W+:MR_SACK_W] <= {MR_SACK_W{1'b0}};
+          stale_reg[u] <= 1'b0;
+          ack_stale_reg[u] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Hold each ACK request until the report of its source holds every
+  // completion and advance. The ACK is built from the report that TX reads
+  // afterwards, so an early release would send a stale ACK PSN and lose the
+  // acknowledgment.
   reg [NUM_PEERS-1:0] want_reg;
   reg [NUM_PEERS-1:0] unsettled;
   reg [NUM_PEERS-1:0] release_mask;
@@ -283,6 +422,8 @@ module mr_rx_window #(
     if (adv_r_valid_reg) unsettled[adv_r_src_reg] = 1'b1;
     if (adv_w_valid_reg) unsettled[adv_w_src_reg] = 1'b1;
     if (cmp_valid) unsettled[cmp_idx_src] = 1'b1;
+    unsettled = unsettled | ack_stale_reg;
+    if (copy_valid_reg && copy_ack_change_reg) unsettled[copy_src_reg] = 1'b1;
     release_mask  = want_reg & ~unsettled;
     release_valid = 1'b0;
     release_src   = {SRC_W{1'b0}};
@@ -311,25 +452,14 @@ module mr_rx_window #(
   assign m_ackreq_valid = ackreq_valid_reg;
   assign m_ackreq_peer  = {{(8 - SRC_W) {1'b0}}, ackreq_src_reg};
 
-  // Read the ACK state
-  wire [ SRC_W-1:0] rd_src = ack_rd_peer[SRC_W-1:0];
-  wire [MR_PSN_W-1:0] rd_ack = ack_psn_reg[rd_src*MR_PSN_W+:MR_PSN_W];
-  wire [   WIN-1:0] rd_cpl = cpl_reg[rd_src*WIN+:WIN];
-  wire [ IDX_W-1:0] rd_base = rd_ack[IDX_W-1:0] + 1'b1;
-  reg  [MR_SACK_W-1:0] rd_sack;
-  integer m;
-  always @* begin
-    for (m = 0; m < MR_SACK_W; m = m + 1) begin
-      rd_sack[m] = rd_cpl[rd_base+m[IDX_W-1:0]];
-    end
-  end
-
-  reg [ MR_PSN_W-1:0] ack_rd_psn_reg;
+  // Read the report for TX
+  wire [SRC_W-1:0] rd_src = ack_rd_peer[SRC_W-1:0];
+  reg [MR_PSN_W-1:0] ack_rd_psn_reg;
   reg [MR_SACK_W-1:0] ack_rd_sack_reg;
 
   always @(posedge clk) begin
-    ack_rd_psn_reg  <= rd_ack;
-    ack_rd_sack_reg <= rd_sack;
+    ack_rd_psn_reg  <= report_psn_reg[rd_src*MR_PSN_W+:MR_PSN_W];
+    ack_rd_sack_reg <= report_sack_reg[rd_src*MR_SACK_W+:MR_SACK_W];
   end
 
   assign ack_rd_psn  = ack_rd_psn_reg;

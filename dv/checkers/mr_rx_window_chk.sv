@@ -22,7 +22,15 @@ module mr_rx_window_chk #(
     input logic adv_write,
     input logic [$clog2(NUM_PEERS)-1:0] adv_w_src_reg,
     input logic [23:0] adv_w_ack_reg,
-    input logic [2:0] adv_step
+    input logic [2:0] adv_step,
+    input logic [NUM_PEERS-1:0] stale_reg,
+    input logic report_pick_valid,
+    input logic [$clog2(NUM_PEERS)-1:0] report_pick_src,
+    input logic [$clog2(NUM_PEERS)-1:0] copy_src_reg,
+    input logic report_write,
+    input logic [$clog2(NUM_PEERS)-1:0] mask_src_reg,
+    input logic [23:0] mask_ack_reg,
+    input logic [63:0] mask_sack
 );
 
   localparam int SRC_W = $clog2(NUM_PEERS);
@@ -38,6 +46,34 @@ module mr_rx_window_chk #(
     end
     return 1'b1;
   endfunction
+
+  // Apply the SACK rule to one source's window: completed bits above the ACK
+  // PSN, up to the first received, uncompleted PSN, and none once the frame at
+  // the ACK PSN is received
+  function automatic logic [63:0] sack_rule(logic [23:0] ack, logic [255:0] rcv, logic [255:0] cpl);
+    logic [63:0] sack = '0;
+    logic [ 7:0] idx;
+    if (rcv[ack[7:0]]) return sack;
+    for (int i = 0; i < 64; i++) begin
+      idx = ack[7:0] + 8'(i + 1);
+      if (rcv[idx] && !cpl[idx]) return sack;
+      sack[i] = cpl[idx];
+    end
+    return sack;
+  endfunction
+
+  // Keep the window that the report stage copies
+  logic [23:0] snap_ack;
+  logic [255:0] snap_rcv;
+  logic [255:0] snap_cpl;
+  logic [$clog2(NUM_PEERS)-1:0] snap_src;
+
+  always_ff @(posedge clk) begin
+    snap_src <= copy_src_reg;
+    snap_ack <= ack_psn_reg[copy_src_reg*24+:24];
+    snap_rcv <= rcv_reg[copy_src_reg*256+:256];
+    snap_cpl <= cpl_reg[copy_src_reg*256+:256];
+  end
 
   // Classification answers exactly two cycles after the request
   a_cls_latency :
@@ -60,6 +96,13 @@ module mr_rx_window_chk #(
   assert property (cmp_valid && !(peer_open_valid && peer_open_index == cmp_src) |->
       rcv_reg[{cmp_src[SRC_W-1:0], cmp_psn[7:0]}] && !cpl_reg[{cmp_src[SRC_W-1:0], cmp_psn[7:0]}]);
 
+  // A report holds the ACK PSN and the SACK rule of the window it copied
+  wire [63:0] snap_sack = sack_rule(snap_ack, snap_rcv, snap_cpl);
+
+  a_report_rule :
+  assert property (report_write |->
+      mask_src_reg == snap_src && mask_ack_reg == snap_ack && mask_sack == snap_sack);
+
   // The ACK PSN of a source moves only by an advance or an open
   for (genvar s = 0; s < NUM_PEERS; s++) begin : g_src
     a_ack_moves :
@@ -68,6 +111,12 @@ module mr_rx_window_chk #(
     ) |-> $past(
         (adv_write && adv_w_src_reg == s) || (peer_open_valid && peer_open_index == s)
     ));
+
+    // A stale report is copied again within one turn of the sources
+    a_report_turn :
+    assert property (stale_reg[s] |-> ##[0:NUM_PEERS-1]
+        ((report_pick_valid && report_pick_src == s) ||
+         (peer_open_valid && peer_open_index == s)));
   end
 
 endmodule
@@ -95,5 +144,13 @@ bind mr_rx_window mr_rx_window_chk #(
     .adv_write(adv_write),
     .adv_w_src_reg(adv_w_src_reg),
     .adv_w_ack_reg(adv_w_ack_reg),
-    .adv_step(adv_step)
+    .adv_step(adv_step),
+    .stale_reg(stale_reg),
+    .report_pick_valid(report_pick_valid),
+    .report_pick_src(report_pick_src),
+    .copy_src_reg(copy_src_reg),
+    .report_write(report_write),
+    .mask_src_reg(mask_src_reg),
+    .mask_ack_reg(mask_ack_reg),
+    .mask_sack(mask_sack)
 );
