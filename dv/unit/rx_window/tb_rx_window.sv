@@ -108,6 +108,21 @@ module tb_rx_window;
     end
   endfunction
 
+  // Completed bits above the ACK PSN, up to the first received, uncompleted
+  // PSN, and none while the frame at the ACK PSN is received
+  function automatic bit [63:0] model_sack(int src);
+    bit [63:0] sack = '0;
+    int unsigned a = m_ack[src];
+    int idx;
+    if (m_rcv[src][a%WIN]) return sack;
+    for (int i = 0; i < 64; i++) begin
+      idx = (a + 1 + i) % WIN;
+      if (m_rcv[src][idx] && !m_cpl[src][idx]) return sack;
+      sack[i] = m_cpl[src][idx];
+    end
+    return sack;
+  endfunction
+
   function automatic bit model_busy(int src);
     for (int i = 0; i < WIN; i++) if (m_rcv[src][i] && !m_cpl[src][i]) return 1'b1;
     return 1'b0;
@@ -155,7 +170,7 @@ module tb_rx_window;
     int unsigned a;
     int waited = 0;
     a = m_ack[src];
-    for (int i = 0; i < 64; i++) want_sack[i] = m_cpl[src][(a+1+i)%WIN];
+    want_sack = model_sack(src);
     @(negedge clk);
     ack_rd_peer = src[7:0];
     do begin
@@ -238,19 +253,19 @@ module tb_rx_window;
     repeat (gap) @(negedge clk);
   endtask
 
-  // Wait for the advance to catch up, then compare ACK state
+  // Wait for the advance and the report to catch up, then compare ACK state
   task automatic check_ack(int src);
     bit [63:0] want_sack;
     int unsigned a;
     int tries = 0;
     a = m_ack[src];
-    for (int i = 0; i < 64; i++) want_sack[i] = m_cpl[src][(a+1+i)%WIN];
+    want_sack = model_sack(src);
     do begin
       @(negedge clk);
       ack_rd_peer = src[7:0];
       @(negedge clk);
       tries++;
-    end while (ack_rd_psn !== a[23:0] && tries < 200);
+    end while ((ack_rd_psn !== a[23:0] || ack_rd_sack !== want_sack) && tries < 200);
     checks++;
     if (ack_rd_psn !== a[23:0] || ack_rd_sack !== want_sack) begin
       $error("src %0d ack %06h sack %016h, expected %06h %016h", src, ack_rd_psn, ack_rd_sack,
@@ -262,6 +277,17 @@ module tb_rx_window;
       $error("src %0d busy %0b, expected %0b", src, src_busy[src], model_busy(src));
       errors++;
     end
+  endtask
+
+  // Compare the SACK bitmap with a value worked out by hand as well as with the
+  // model, so that the model's rule is checked too
+  task automatic check_sack(int src, bit [63:0] want);
+    checks++;
+    if (model_sack(src) !== want) begin
+      $error("src %0d: model SACK %016h, expected %016h", src, model_sack(src), want);
+      errors++;
+    end
+    check_ack(src);
   endtask
 
   initial begin
@@ -391,6 +417,71 @@ module tb_rx_window;
       for (int q = 10; q < 14; q++) check_ack(q);
       if (round % 10 == 9) $display("window: %0d random rounds, %0d checks", round + 1, checks);
     end
+
+    $display("window: SACK bits stop at the oldest frame still executing");
+    // Frames complete while the frame at the ACK PSN executes, so no bit may be set
+    s.delete();
+    p.delete();
+    for (int i = 0; i < 10; i++) begin
+      s.push_back(15);
+      p.push_back(i);
+    end
+    classify_burst(s, p);
+    complete(15, 1, 0);
+    complete(15, 2, 0);
+    complete(15, 5, 0);
+    check_sack(15, 64'h0);
+    ack_request(15);
+    expect_release(15, 1);
+    complete(15, 0, 0);
+    complete(15, 3, 0);
+    complete(15, 4, 0);
+    complete(15, 7, 0);
+    complete(15, 8, 0);
+    complete(15, 9, 0);
+    check_sack(15, 64'h0);
+    complete(15, 6, 0);
+    check_sack(15, 64'h0);
+
+    $display("window: SACK holes are frames not received");
+    // PSN 10 is lost, 11 and 12 complete, 13 executes and 14 completes
+    s.delete();
+    p.delete();
+    for (int i = 11; i < 16; i++) begin
+      s.push_back(15);
+      p.push_back(i);
+    end
+    classify_burst(s, p);
+    complete(15, 11, 0);
+    complete(15, 12, 1);
+    complete(15, 14, 0);
+    check_sack(15, 64'h3);
+    ack_request(15);
+    expect_release(15, 2);
+    // The lost frame arrives and blocks every bit while it executes
+    classify_one(15, 10, ACCEPT);
+    check_sack(15, 64'h0);
+    complete(15, 10, 0);
+    check_sack(15, 64'h0);
+    // PSN 16 is lost, 17 completes and 18 executes
+    s.delete();
+    p.delete();
+    s.push_back(15);
+    p.push_back(17);
+    s.push_back(15);
+    p.push_back(18);
+    classify_burst(s, p);
+    complete(15, 13, 0);
+    complete(15, 17, 0);
+    check_sack(15, 64'h0);
+    complete(15, 15, 0);
+    check_sack(15, 64'h1);
+    classify_one(15, 16, ACCEPT);
+    check_sack(15, 64'h0);
+    complete(15, 18, 0);
+    check_sack(15, 64'h0);
+    complete(15, 16, 0);
+    check_sack(15, 64'h0);
 
     $display("window: ACK requests wait for the ACK state");
     ack_request(20);
