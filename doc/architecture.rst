@@ -433,16 +433,41 @@ count of accepted, uncompleted frames. ``s_cls_*`` classifies as
 doc/interface.rst states (0 accept, 1 executing, 2 duplicate, 3 out of
 window) and sets the received bit on accept; ``cls_rvalid`` rises with the
 result, in request order. ``cmp_*`` marks a frame completed and advances the
-ACK PSN over the completed run, clearing the bits it passes. ``ack_rd_peer``
-selects the source whose ACK PSN and SACK bitmap (completed bits of ACK PSN
-+ 1 to + 64) appear on ``ack_rd_*`` in the next cycle. ``src_busy`` marks
-sources with an accepted, uncompleted frame.
+ACK PSN over the completed run, clearing the bits it passes. ``src_busy``
+marks sources with an accepted, uncompleted frame.
 
-The ACK PSN advances a few cycles after a completion. ACK requests from the
-responder therefore pass through the window (``s_ackreq_*``), which holds
-each one until no completion or advance of its source is pending and then
-passes it to the TX arbiter (``m_ackreq_*``). An ACK built earlier would
-carry a stale ACK PSN, and nothing would send a later one.
+TX does not read the bitmaps. Each source has a report register that holds
+an ACK PSN and a SACK bitmap, and ``ack_rd_peer`` selects the source whose
+report appears on ``ack_rd_*`` in the next cycle. An accept, a completion or
+an advance marks its source stale, and a refresh pipeline takes one stale
+source a cycle, round robin, so a stale source waits at most one cycle for
+each source:
+
+==========  ==============================================================
+Stage       Work
+==========  ==============================================================
+pick        chooses the stale source after the last one taken
+copy        reads the source's ACK PSN, the completed bits of ACK PSN + 1
+            to + 64 and the received, uncompleted bits of ACK PSN to + 63
+            (the received bit alone at the ACK PSN)
+mask        clears every completed bit at or above the first received,
+            uncompleted bit by a 64-bit prefix OR, and writes the report
+==========  ==============================================================
+
+A report is the state of one cycle, so its ACK PSN and bitmap agree, and
+the reports of a source are written in order and only move forward. A
+change reaches the report three cycles after it at the earliest. An open
+clears the report with the window and drops a refresh of that source in
+flight.
+
+The ACK PSN advances a few cycles after a completion, and the report a few
+cycles after that. ACK requests from the responder therefore pass through
+the window (``s_ackreq_*``), which holds each one until the report of its
+source covers every completion and advance and then passes it to the TX
+arbiter (``m_ackreq_*``). An ACK built earlier would carry a stale ACK PSN,
+and nothing would send a later one. Accepts do not hold a request, so that
+a source that keeps sending still gets its ACKs. Such an ACK may carry a
+report taken before the latest accepts.
 
 Responder (``mr_responder``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

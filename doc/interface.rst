@@ -451,7 +451,9 @@ Offset   Bytes  Field
 48       3      PSN: REQ, the frame's PSN; RESP, the PSN of the REQ it answers; ACK, 0
 51       3      ACK PSN: every REQ PSN from the destination below it is completed
 54       8      SACK bitmap: bit i (bit 0 in byte 61) set when PSN ACK PSN + 1 + i
-                is completed
+                is completed, the frame at the ACK PSN has not been received,
+                and no PSN between the two has been received and not yet
+                completed
 62       1      record count, 0 to 64
 63       1      NAK record index, 0
 =======  =====  ======================================================================
@@ -526,8 +528,8 @@ frame if an ACK is waiting, otherwise a RESP frame if one is waiting,
 otherwise a REQ frame. A frame that has started is never interrupted, and the
 frames of one class leave in the order they were offered to TX.
 
-An ACK request reaches TX in the cycle after the receive window has moved its
-ACK PSN over the frame that completed at the responder (``ack_req_valid`` of
+An ACK request reaches TX once the ACK state that the receive window gives
+TX covers the frame that completed at the responder (``ack_req_valid`` of
 the TX arbiter). Count the cycles from that cycle to the cycle in which the
 MAC takes the first beat of the next ACK frame, leaving out every cycle in
 which ``tvalid`` is high and ``tready`` low. The count is at most R + 4,
@@ -595,10 +597,13 @@ WQEs complete with PEER_DOWN, and its answered frames finish normally.
 An ACK that passes the range check and has a non-zero SACK bitmap starts a
 fast retransmission. Every open frame below the sent PSN, from the ACK PSN
 up to the PSN of the highest set SACK bit, whose own bit is clear is sent
-again at once, the frame at the ACK PSN included. A destination starts at
-most one fast retransmission in any RTO cycles, and a fast retransmission
-does not change the retry count. Every retransmitted frame is counted in
-RETRANSMITS when it is sent.
+again at once, the frame at the ACK PSN included. By the rule of the SACK
+field, the responder had not received any of these frames when it took the
+ACK state that the frame carries, so a frame that completes late at the
+responder is not sent again. A destination starts at most one fast
+retransmission in any RTO cycles, and a fast retransmission does not change
+the retry count. Every retransmitted frame is counted in RETRANSMITS when it
+is sent.
 
 A retransmitted frame has priority over new REQ frames that the packer has
 not yet offered to TX, and comes after ACK and RESP frames. Up to four new
