@@ -819,7 +819,9 @@ each way that lose, duplicate and reorder. The requester forms a PUT, a FADD
 and a fenced PUT, and after both ends reopen the link with a new epoch a
 second FADD. The fence also waits for a frame of the earlier fence epoch at
 another destination, which retires at any time, so a formed frame can wait
-at the base PSN without being sent.
+at the base PSN without being sent. The responder completes the frames it
+has accepted in any order, and sets the SACK bit by the rule of the SACK
+field in Frame format.
 
 The requester follows the rules of Retransmission and Credit window above.
 A frame takes its PSN when it is formed and is sent later, in PSN order, so
@@ -842,9 +844,11 @@ frame at its ACK PSN again. The model checks that:
   stay in order,
 * the responder's received bits and ACK PSN, and every ACK PSN and SACK bit
   in flight, name only sent PSNs,
+* a fast retransmission sends only a frame that the responder had not
+  received when it built the ACK,
 * the work can always complete.
 
-It explores 475,972 states in about a minute and found no error. With the
+It explores 584,212 states in one to two minutes and found no error. With the
 retry limit taken out, a destination never goes DOWN, and every frame can
 still complete normally. Variants with one rule removed each fail, which
 shows that the rules above are needed (``model/variants.sh`` runs them):
@@ -864,7 +868,9 @@ shows that the rules above are needed (``model/variants.sh`` runs them):
 * clearing the deadline when the oldest frame retires, while a later sent
   frame is unretired, leaves a lost frame unsent forever,
 * completing answered frames when the destination goes DOWN lands RESP data
-  after its completion.
+  after its completion,
+* setting the SACK bit of a completed frame while the frame at the ACK PSN
+  still executes sends that frame again, although the responder holds it.
 
 Bounding ACK PSNs and SACK bits by the sent PSN, instead of the next PSN,
 changes nothing in the model. A responder acknowledges only frames it has
@@ -885,8 +891,8 @@ Writing the model settled these rules:
 The model leaves out several records per frame, the response credit, the
 key checks and NAKs, DOWN requested by software in mid-operation, the order
 of retransmissions behind new frames in TX, and all timing (RTO, the timer
-resolution and the spacing of fast retransmissions). It needs about a
-minute on two threads with channels of two messages. With three messages
+resolution and the spacing of fast retransmissions). It needs one to two
+minutes with channels of two messages. With three messages
 each way it had not finished after five minutes.
 
 A second model (``model/mr_rx_pipeline.m``) follows one source's receive

@@ -23,6 +23,7 @@ const
   RULE_FIRST_RESP: true;
   RULE_REARM: true;
   RULE_LAND_AT_DOWN: true;
+  RULE_SACK_HOLES: true;
 
 type
   psn_t: 0..PSN_MOD-1;
@@ -45,6 +46,7 @@ type
     cum: psn_t;
     sack: boolean;
     value: value_t;
+    held: boolean;  -- observer: the responder held the frame at cum
   end;
 
   slot_t: scalarset(CHAN);
@@ -228,7 +230,12 @@ begin
     m.value := v;
   endif;
   m.cum := rs_cum;
-  m.sack := rs_done[(rs_cum + 1) % PSN_MOD];
+  if RULE_SACK_HOLES then
+    m.sack := rs_done[(rs_cum + 1) % PSN_MOD] & !rs_recv[rs_cum];
+  else
+    m.sack := rs_done[(rs_cum + 1) % PSN_MOD];
+  endif;
+  m.held := m.sack & rs_recv[rs_cum];
   return m;
 end;
 
@@ -295,7 +302,10 @@ begin
     -- Fast retransmission of the hole at the ACK PSN
     if sack_ok & frame_exists(rq_epoch, m.cum) then
       f := frame_of(rq_epoch, m.cum);
-      if fst[f] = F_OPEN then send_req(f); endif;
+      if fst[f] = F_OPEN then
+        assert !m.held "fast retransmission of a frame the responder had received";
+        send_req(f);
+      endif;
     endif;
   endif;
 end;
@@ -548,41 +558,46 @@ ruleset i: slot_t do
   end;
 endruleset;
 
--- Responder: execute and complete the oldest accepted frame
-rule "responder completes"
-  rs_count > 0
-==>
-var f: frame_t; c: 0..CACHE-1; old: value_t;
-begin
-  f := rs_queue[0];
-  assert frame_epoch(f) = rs_epoch "a frame executes in another session";
-  exec_count[f] := exec_count[f] + 1;
-  assert exec_count[f] <= 1 "frame executed twice";
-  old := 0;
-  if frame_op(f) = OP_FADD then
-    old := mem;
-    exec_value[f] := old;
-    mem := (mem + 1) % 4;
-    c := frame_seq(f) % CACHE;
-    cache[c].valid := true;
-    cache[c].seq := frame_seq(f);
-    cache[c].value := old;
-  endif;
-  rs_done[frame_psn(f)] := true;
-  while rs_done[rs_cum] do
-    rs_recv[rs_cum] := false;
-    rs_done[rs_cum] := false;
-    rs_cum := (rs_cum + 1) % PSN_MOD;
-  endwhile;
-  if rs_count = 2 then rs_queue[0] := rs_queue[1]; endif;
-  undefine rs_queue[rs_count - 1];
-  rs_count := rs_count - 1;
-  if frame_op(f) = OP_PUT then
-    rs_ack_pending := true;
-  else
-    send_to_req(ack_msg(M_RESP, frame_psn(f), old));
-  endif;
-end;
+-- Responder: execute and complete any accepted frame, so that frames
+-- complete out of order
+ruleset q: 0..WIN-1 do
+  rule "responder completes"
+    q < rs_count
+  ==>
+  var f: frame_t; c: 0..CACHE-1; old: value_t;
+  begin
+    f := rs_queue[q];
+    assert frame_epoch(f) = rs_epoch "a frame executes in another session";
+    exec_count[f] := exec_count[f] + 1;
+    assert exec_count[f] <= 1 "frame executed twice";
+    old := 0;
+    if frame_op(f) = OP_FADD then
+      old := mem;
+      exec_value[f] := old;
+      mem := (mem + 1) % 4;
+      c := frame_seq(f) % CACHE;
+      cache[c].valid := true;
+      cache[c].seq := frame_seq(f);
+      cache[c].value := old;
+    endif;
+    rs_done[frame_psn(f)] := true;
+    while rs_done[rs_cum] do
+      rs_recv[rs_cum] := false;
+      rs_done[rs_cum] := false;
+      rs_cum := (rs_cum + 1) % PSN_MOD;
+    endwhile;
+    for j: 0..WIN-2 do
+      if j >= q & j < rs_count - 1 then rs_queue[j] := rs_queue[j + 1]; endif;
+    endfor;
+    undefine rs_queue[rs_count - 1];
+    rs_count := rs_count - 1;
+    if frame_op(f) = OP_PUT then
+      rs_ack_pending := true;
+    else
+      send_to_req(ack_msg(M_RESP, frame_psn(f), old));
+    endif;
+  end;
+endruleset;
 
 -- Responder: send a coalesced ACK from the latest state
 rule "responder acknowledges"

@@ -24,6 +24,7 @@ cases=(
   "fail first_resp RULE_FIRST_RESP"
   "fail rearm RULE_REARM"
   "fail land_at_down RULE_LAND_AT_DOWN"
+  "fail sack_holes RULE_SACK_HOLES"
   "pass ack_to_next RULE_ACK_TO_SENT"
 )
 
