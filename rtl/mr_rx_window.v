@@ -277,30 +277,22 @@ module mr_rx_window #(
   reg [NUM_PEERS-1:0] ack_stale_reg;
 
   // Pick a stale source, round robin from the last one taken
-  reg [SRC_W-1:0] report_last_reg;
-  reg [NUM_PEERS-1:0] report_after;
-  reg [NUM_PEERS-1:0] report_upper;
-  reg report_pick_valid;
-  reg [SRC_W-1:0] report_pick_src;
-  integer t;
+  wire report_pick_valid;
+  wire [SRC_W-1:0] report_pick_src;
+  wire [NUM_PEERS-1:0] report_pick_onehot;
 
-  always @* begin
-    for (t = 0; t < NUM_PEERS; t = t + 1) begin
-      report_after[t] = (t[SRC_W-1:0] > report_last_reg);
-    end
-    report_upper = stale_reg & report_after;
-    report_pick_valid = 1'b0;
-    report_pick_src = {SRC_W{1'b0}};
-    for (t = NUM_PEERS - 1; t >= 0; t = t - 1) begin
-      if (stale_reg[t]) begin
-        report_pick_valid = 1'b1;
-        report_pick_src   = t[SRC_W-1:0];
-      end
-    end
-    for (t = NUM_PEERS - 1; t >= 0; t = t - 1) begin
-      if (report_upper[t]) report_pick_src = t[SRC_W-1:0];
-    end
-  end
+  mr_rr_pick #(
+      .N(NUM_PEERS),
+      .INDEX_W(SRC_W)
+  ) u_report_pick (
+      .clk(clk),
+      .rst(rst),
+      .req(stale_reg),
+      .advance(1'b1),
+      .grant_valid(report_pick_valid),
+      .grant_index(report_pick_src),
+      .grant_onehot(report_pick_onehot)
+  );
 
   // Read the window of the picked source
   reg copy_valid_reg;
@@ -333,11 +325,9 @@ module mr_rx_window #(
 
   always @(posedge clk) begin
     if (rst) begin
-      report_last_reg <= {SRC_W{1'b0}};
-      copy_valid_reg  <= 1'b0;
-      mask_valid_reg  <= 1'b0;
+      copy_valid_reg <= 1'b0;
+      mask_valid_reg <= 1'b0;
     end else begin
-      if (report_pick_valid) report_last_reg <= report_pick_src;
       copy_valid_reg <= report_pick_valid && !(peer_open_valid && open_src == report_pick_src);
       mask_valid_reg <= copy_valid_reg && !(peer_open_valid && open_src == copy_src_reg);
     end
@@ -377,7 +367,7 @@ module mr_rx_window #(
       ack_stale_reg <= {NUM_PEERS{1'b0}};
     end else begin
       for (u = 0; u < NUM_PEERS; u = u + 1) begin
-        if (report_pick_valid && report_pick_src == u[SRC_W-1:0]) begin
+        if (report_pick_onehot[u]) begin
           stale_reg[u] <= 1'b0;
           ack_stale_reg[u] <= 1'b0;
         end
