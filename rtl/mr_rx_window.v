@@ -351,7 +351,7 @@ module mr_rx_window #(
     mask_seen = mask_seen | (mask_seen << 32);
   end
 
-  wire report_write = mask_valid_reg && !(peer_open_valid && open_src == mask_src_reg);
+  wire report_write = mask_valid_reg;
   wire [MR_SACK_W-1:0] mask_sack = mask_done_reg & ~mask_seen;
 
   // Mark sources whose report misses a change, and write the report
