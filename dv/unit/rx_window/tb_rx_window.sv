@@ -362,6 +362,24 @@ module tb_rx_window;
     classify_one(5, 2, ACCEPT);
     classify_one(5, 24'hFFFFFE, DUPLICATE);
 
+    $display("window: peer open while its report is refreshed");
+    // Open the source at each cycle of the advance and refresh that follow a
+    // completion, so that a refresh in flight must be dropped
+    for (int delay = 0; delay < 10; delay++) begin
+      s.delete();
+      p.delete();
+      for (int i = 0; i < 4; i++) begin
+        s.push_back(29);
+        p.push_back(i);
+      end
+      classify_burst(s, p);
+      complete(29, 0, 0);
+      complete(29, 2, 0);
+      complete(29, 1, delay);
+      open_peer(29);
+      check_ack(29);
+    end
+
     $display("window: window across the PSN wrap");
     // Preload the ACK PSN, because walking 2**24 PSNs is too long for a unit test
     @(negedge clk);
@@ -508,6 +526,36 @@ module tb_rx_window;
     cmp_valid = 1'b0;
     s_ackreq_valid = 1'b0;
     expect_release(21, 1);
+
+    $display("window: ACK requests after an advance of less than one step");
+    // Request at each cycle after a completion that moves the ACK PSN by
+    // three, so that some requests meet the refresh of that advance
+    for (int delay = 0; delay < 10; delay++) begin
+      s.delete();
+      p.delete();
+      for (int i = 0; i < 3; i++) begin
+        s.push_back(30);
+        p.push_back(3 * delay + i);
+      end
+      classify_burst(s, p);
+      complete(30, 3 * delay + 1, 0);
+      complete(30, 3 * delay + 2, 0);
+      check_ack(30);
+      @(negedge clk);
+      cmp_valid = 1'b1;
+      cmp_src   = 8'd30;
+      cmp_psn   = 24'(3 * delay);
+      model_complete(30, 3 * delay);
+      @(negedge clk);
+      cmp_valid = 1'b0;
+      repeat (delay) @(negedge clk);
+      s_ackreq_valid = 1'b1;
+      s_ackreq_peer  = 8'd30;
+      requested[30]++;
+      @(negedge clk);
+      s_ackreq_valid = 1'b0;
+      expect_release(30, delay + 1);
+    end
 
     $display("window: ACK requests of several peers and repeated requests");
     for (int q = 22; q < 26; q++) ack_request(q);
