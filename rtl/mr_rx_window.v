@@ -266,11 +266,11 @@ module mr_rx_window #(
     end
   end
 
-  // Report the SACK bitmap of each source from a snapshot of its window. A
-  // completed bit is reported only below the oldest received, uncompleted
-  // PSN, and the frame at the ACK PSN blocks every bit once received. A clear
-  // bit below a set one therefore names a PSN that was not received, even
-  // though frames complete out of order.
+  // Report the ACK state of each source from a snapshot of its window.
+  // Completed bits are reported only below the oldest received, uncompleted
+  // PSN, and none once the frame at the ACK PSN is received, so that a clear
+  // bit below a set one names a PSN not received even though frames complete
+  // out of order.
   reg [NUM_PEERS*MR_PSN_W-1:0] report_psn_reg;
   reg [NUM_PEERS*MR_SACK_W-1:0] report_sack_reg;
   reg [NUM_PEERS-1:0] stale_reg;
@@ -340,19 +340,18 @@ module mr_rx_window #(
   end
 
   // Mask the completed bits at and above the first blocking PSN
-  reg [MR_SACK_W-1:0] mask_seen;
+  reg [MR_SACK_W-1:0] mask_blocked;
   always @* begin
-    mask_seen = mask_block_reg;
-    mask_seen = mask_seen | (mask_seen << 1);
-    mask_seen = mask_seen | (mask_seen << 2);
-    mask_seen = mask_seen | (mask_seen << 4);
-    mask_seen = mask_seen | (mask_seen << 8);
-    mask_seen = mask_seen | (mask_seen << 16);
-    mask_seen = mask_seen | (mask_seen << 32);
+    mask_blocked = mask_block_reg;
+    mask_blocked = mask_blocked | (mask_blocked << 1);
+    mask_blocked = mask_blocked | (mask_blocked << 2);
+    mask_blocked = mask_blocked | (mask_blocked << 4);
+    mask_blocked = mask_blocked | (mask_blocked << 8);
+    mask_blocked = mask_blocked | (mask_blocked << 16);
+    mask_blocked = mask_blocked | (mask_blocked << 32);
   end
 
-  wire report_write = mask_valid_reg;
-  wire [MR_SACK_W-1:0] mask_sack = mask_done_reg & ~mask_seen;
+  wire [MR_SACK_W-1:0] mask_sack = mask_done_reg & ~mask_blocked;
 
   // Mark sources whose report misses a change, and write the report
   wire adv_moved = adv_write && (adv_step != 3'd0);
@@ -371,7 +370,7 @@ module mr_rx_window #(
           stale_reg[u] <= 1'b0;
           ack_stale_reg[u] <= 1'b0;
         end
-        if (report_write && mask_src_reg == u[SRC_W-1:0]) begin
+        if (mask_valid_reg && mask_src_reg == u[SRC_W-1:0]) begin
           report_psn_reg[u*MR_PSN_W+:MR_PSN_W] <= mask_ack_reg;
           report_sack_reg[u*MR_SACK_W+:MR_SACK_W] <= mask_sack;
         end

@@ -149,7 +149,7 @@ bind mr_rx_window mr_rx_window_chk #(
     .report_pick_valid(report_pick_valid),
     .report_pick_src(report_pick_src),
     .copy_src_reg(copy_src_reg),
-    .report_write(report_write),
+    .report_write(mask_valid_reg),
     .mask_src_reg(mask_src_reg),
     .mask_ack_reg(mask_ack_reg),
     .mask_sack(mask_sack)
