@@ -871,6 +871,10 @@ task automatic wrap_timeout(int rto);
   end
   check(acknowledged, $sformatf("%s: node 2 acknowledged up to PSN %0d before the timer", label,
                                 (base + 4) & 24'hFF_FFFF));
+
+  // The review and the switch see a frame end in the same cycle, so wait one
+  // cycle for the switch to drop the last ACK before the rule goes
+  hosts[0].cycles(1);
   net.faults.clear_rules();
   $display("[%0t] %s: PSNs %0d to %0d open, %0d ACKs lost", $time, label, base,
            (base + 3) & 24'hFF_FFFF, rule.taken);
