@@ -456,9 +456,9 @@ mask        clears every completed bit at or above the first received,
 
 A report is the state of one cycle, so its ACK PSN and bitmap agree, and
 the reports of a source are written in order and only move forward. A
-change reaches the report three cycles after it at the earliest. An open
-clears the report with the window and drops a refresh of that source in
-flight.
+change reaches the report three cycles after it reaches the window, at the
+earliest. An open clears the report with the window and drops a refresh of
+that source in flight.
 
 The ACK PSN advances a few cycles after a completion, and the report a few
 cycles after that. ACK requests from the responder therefore pass through
