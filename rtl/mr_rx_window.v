@@ -294,55 +294,66 @@ module mr_rx_window #(
       .grant_onehot(report_pick_onehot)
   );
 
-  // Read the window of the picked source
+  // Copy the window of the picked source
   reg copy_valid_reg;
   reg [SRC_W-1:0] copy_src_reg;
   reg copy_ack_change_reg;
 
-  wire [MR_PSN_W-1:0] copy_ack = ack_psn_reg[copy_src_reg*MR_PSN_W+:MR_PSN_W];
-  wire [WIN-1:0] copy_cpl = cpl_reg[copy_src_reg*WIN+:WIN];
-  wire [WIN-1:0] copy_rcv = rcv_reg[copy_src_reg*WIN+:WIN];
-  wire [IDX_W-1:0] copy_base = copy_ack[IDX_W-1:0];
-  reg [MR_SACK_W-1:0] copy_done;
-  reg [MR_SACK_W-1:0] copy_block;
-  integer m;
+  reg shift_valid_reg;
+  reg [SRC_W-1:0] shift_src_reg;
+  reg shift_ack_change_reg;
+  reg [MR_PSN_W-1:0] shift_ack_reg;
+  reg [WIN-1:0] shift_cpl_reg;
+  reg [WIN-1:0] shift_rcv_reg;
 
-  always @* begin
-    for (m = 0; m < MR_SACK_W; m = m + 1) begin
-      copy_done[m] = copy_cpl[copy_base+m[IDX_W-1:0]+1'b1];
+  always @(posedge clk) begin
+    if (rst) begin
+      copy_valid_reg  <= 1'b0;
+      shift_valid_reg <= 1'b0;
+    end else begin
+      copy_valid_reg  <= report_pick_valid && !(peer_open_valid && open_src == report_pick_src);
+      shift_valid_reg <= copy_valid_reg && !(peer_open_valid && open_src == copy_src_reg);
     end
-    copy_block[0] = copy_rcv[copy_base];
-    for (m = 1; m < MR_SACK_W; m = m + 1) begin
-      copy_block[m] = copy_rcv[copy_base+m[IDX_W-1:0]] && !copy_done[m-1];
-    end
+    copy_src_reg <= report_pick_src;
+    copy_ack_change_reg <= ack_stale_reg[report_pick_src];
+    shift_src_reg <= copy_src_reg;
+    shift_ack_change_reg <= copy_ack_change_reg;
+    shift_ack_reg <= ack_psn_reg[copy_src_reg*MR_PSN_W+:MR_PSN_W];
+    shift_cpl_reg <= cpl_reg[copy_src_reg*WIN+:WIN];
+    shift_rcv_reg <= rcv_reg[copy_src_reg*WIN+:WIN];
   end
+
+  // Rotate the copy to start at the ACK PSN
+  wire [IDX_W-1:0] shift_base = shift_ack_reg[IDX_W-1:0];
+  wire [2*WIN-1:0] shift_cpl_twice = {shift_cpl_reg, shift_cpl_reg} >> shift_base;
+  wire [2*WIN-1:0] shift_rcv_twice = {shift_rcv_reg, shift_rcv_reg} >> shift_base;
+  wire unused_shift = ^{shift_cpl_twice[2*WIN-1:MR_SACK_W+1], shift_cpl_twice[0],
+      shift_rcv_twice[2*WIN-1:MR_SACK_W]};
 
   reg mask_valid_reg;
   reg [SRC_W-1:0] mask_src_reg;
   reg [MR_PSN_W-1:0] mask_ack_reg;
-  reg [MR_SACK_W-1:0] mask_done_reg;
-  reg [MR_SACK_W-1:0] mask_block_reg;
+  reg [MR_SACK_W:1] mask_done_reg;
+  reg [MR_SACK_W-1:0] mask_held_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      copy_valid_reg <= 1'b0;
       mask_valid_reg <= 1'b0;
     end else begin
-      copy_valid_reg <= report_pick_valid && !(peer_open_valid && open_src == report_pick_src);
-      mask_valid_reg <= copy_valid_reg && !(peer_open_valid && open_src == copy_src_reg);
+      mask_valid_reg <= shift_valid_reg && !(peer_open_valid && open_src == shift_src_reg);
     end
-    copy_src_reg <= report_pick_src;
-    copy_ack_change_reg <= ack_stale_reg[report_pick_src];
-    mask_src_reg <= copy_src_reg;
-    mask_ack_reg <= copy_ack;
-    mask_done_reg <= copy_done;
-    mask_block_reg <= copy_block;
+    mask_src_reg  <= shift_src_reg;
+    mask_ack_reg  <= shift_ack_reg;
+    mask_done_reg <= shift_cpl_twice[MR_SACK_W:1];
+    mask_held_reg <= shift_rcv_twice[MR_SACK_W-1:0];
   end
 
-  // Mask the completed bits at and above the first blocking PSN
+  // Mask the completed bits at and above the first blocking PSN. The frame at
+  // the ACK PSN blocks once received, because a completed one there is about
+  // to be passed by the advance and is no hole.
   reg [MR_SACK_W-1:0] mask_blocked;
   always @* begin
-    mask_blocked = mask_block_reg;
+    mask_blocked = mask_held_reg & ~{mask_done_reg[MR_SACK_W-1:1], 1'b0};
     mask_blocked = mask_blocked | (mask_blocked << 1);
     mask_blocked = mask_blocked | (mask_blocked << 2);
     mask_blocked = mask_blocked | (mask_blocked << 4);
@@ -351,7 +362,7 @@ module mr_rx_window #(
     mask_blocked = mask_blocked | (mask_blocked << 32);
   end
 
-  wire [MR_SACK_W-1:0] mask_sack = mask_done_reg & ~mask_blocked;
+  wire [MR_SACK_W-1:0] mask_sack = mask_done_reg[MR_SACK_W:1] & ~mask_blocked;
 
   // Mark sources whose report misses a change, and write the report
   wire adv_moved = adv_write && (adv_step != 3'd0);
@@ -413,6 +424,7 @@ module mr_rx_window #(
     if (cmp_valid) unsettled[cmp_idx_src] = 1'b1;
     unsettled = unsettled | ack_stale_reg;
     if (copy_valid_reg && copy_ack_change_reg) unsettled[copy_src_reg] = 1'b1;
+    if (shift_valid_reg && shift_ack_change_reg) unsettled[shift_src_reg] = 1'b1;
     release_mask  = want_reg & ~unsettled;
     release_valid = 1'b0;
     release_src   = {SRC_W{1'b0}};

@@ -62,17 +62,21 @@ module mr_rx_window_chk #(
     return sack;
   endfunction
 
-  // Keep the window that the report stage copies
-  logic [23:0] snap_ack;
-  logic [255:0] snap_rcv;
-  logic [255:0] snap_cpl;
-  logic [$clog2(NUM_PEERS)-1:0] snap_src;
+  // Keep the window that the report stages copy, until the mask stage
+  logic [23:0] copy_ack, snap_ack;
+  logic [255:0] copy_rcv, snap_rcv;
+  logic [255:0] copy_cpl, snap_cpl;
+  logic [$clog2(NUM_PEERS)-1:0] copy_src, snap_src;
 
   always_ff @(posedge clk) begin
-    snap_src <= copy_src_reg;
-    snap_ack <= ack_psn_reg[copy_src_reg*24+:24];
-    snap_rcv <= rcv_reg[copy_src_reg*256+:256];
-    snap_cpl <= cpl_reg[copy_src_reg*256+:256];
+    copy_src <= copy_src_reg;
+    copy_ack <= ack_psn_reg[copy_src_reg*24+:24];
+    copy_rcv <= rcv_reg[copy_src_reg*256+:256];
+    copy_cpl <= cpl_reg[copy_src_reg*256+:256];
+    snap_src <= copy_src;
+    snap_ack <= copy_ack;
+    snap_rcv <= copy_rcv;
+    snap_cpl <= copy_cpl;
   end
 
   // Classification answers exactly two cycles after the request
