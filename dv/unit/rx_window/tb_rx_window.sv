@@ -266,6 +266,10 @@ module tb_rx_window;
       @(negedge clk);
       tries++;
     end while ((ack_rd_psn !== a[23:0] || ack_rd_sack !== want_sack) && tries < 200);
+
+    // Read again once a refresh in flight has landed, so that a late write of
+    // older state is seen
+    repeat (8) @(negedge clk);
     checks++;
     if (ack_rd_psn !== a[23:0] || ack_rd_sack !== want_sack) begin
       $error("src %0d ack %06h sack %016h, expected %06h %016h", src, ack_rd_psn, ack_rd_sack,
