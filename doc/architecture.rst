@@ -447,18 +447,23 @@ each source:
 Stage       Work
 ==========  ==============================================================
 pick        chooses the stale source after the last one taken
-copy        reads the source's ACK PSN, the completed bits of ACK PSN + 1
-            to + 64 and the received, uncompleted bits of ACK PSN to + 63
-            (the received bit alone at the ACK PSN)
-mask        clears every completed bit at or above the first received,
-            uncompleted bit by a 64-bit prefix OR, and writes the report
+copy        registers the source's ACK PSN and its received and completed
+            bitmaps
+shift       rotates both bitmaps to start at the ACK PSN with a log
+            shifter, and keeps the completed bits of ACK PSN + 1 to + 64
+            and the received bits of ACK PSN to + 63
+mask        marks the received, uncompleted bits (the received bit alone at
+            the ACK PSN), clears every completed bit at or above the first
+            of them by a 64-bit prefix OR, and writes the report
 ==========  ==============================================================
 
 A report is the state of one cycle, so its ACK PSN and bitmap agree, and
 the reports of a source are written in order and only move forward. A
-change reaches the report three cycles after it reaches the window, at the
+change reaches the report four cycles after it reaches the window, at the
 earliest. An open clears the report with the window and drops a refresh of
-that source in flight.
+that source in flight. The copy is registered before the shift because
+selecting and rotating the bitmaps in one cycle became the unit's worst
+path in synthesis.
 
 The ACK PSN advances a few cycles after a completion, and the report a few
 cycles after that. ACK requests from the responder therefore pass through
