@@ -525,7 +525,9 @@ Offset   Bytes  Field
                 NAK, the refused PSN
 51       3      ACK PSN: every REQ PSN from the destination below it is completed
 54       8      SACK bitmap: bit i (bit 0 in byte 61) set when PSN ACK PSN + 1 + i
-                is completed
+                is completed, the frame at the ACK PSN has not been received,
+                and no PSN between the two has been received and not yet
+                completed
 62       1      record count, 0 to 64
 63       1      NAK record index: in a NAK frame the first refused record, else 0
 =======  =====  ======================================================================
@@ -600,8 +602,8 @@ frame if an ACK is waiting, otherwise a RESP frame if one is waiting,
 otherwise a REQ frame. A frame that has started is never interrupted, and the
 frames of one class leave in the order they were offered to TX.
 
-An ACK request reaches TX in the cycle after the receive window has moved its
-ACK PSN over the frame that completed at the responder (``ack_req_valid`` of
+An ACK request reaches TX once the ACK state that the receive window gives
+TX covers the frame that completed at the responder (``ack_req_valid`` of
 the TX arbiter). Count the cycles from that cycle to the cycle in which the
 MAC takes the first beat of the next ACK frame, leaving out every cycle in
 which ``tvalid`` is high and ``tready`` low. The count is at most R + 4,
@@ -669,10 +671,13 @@ WQEs complete with PEER_DOWN, and its answered frames finish normally.
 An ACK that passes the range check and has a non-zero SACK bitmap starts a
 fast retransmission. Every open frame below the sent PSN, from the ACK PSN
 up to the PSN of the highest set SACK bit, whose own bit is clear is sent
-again at once, the frame at the ACK PSN included. A destination starts at
-most one fast retransmission in any RTO cycles, and a fast retransmission
-does not change the retry count. Every retransmitted frame is counted in
-RETRANSMITS when it is sent.
+again at once, the frame at the ACK PSN included. By the rule of the SACK
+field, the responder had not received any of these frames when it took the
+ACK state that the frame carries, so a frame that completes late at the
+responder is not sent again. A destination starts at most one fast
+retransmission in any RTO cycles, and a fast retransmission does not change
+the retry count. Every retransmitted frame is counted in RETRANSMITS when it
+is sent.
 
 A retransmitted frame has priority over new REQ frames that the packer has
 not yet offered to TX, and comes after ACK and RESP frames. Up to four new
@@ -1017,7 +1022,9 @@ each way that lose, duplicate and reorder. The requester forms a PUT, a FADD
 and a fenced PUT, and after both ends reopen the link with a new epoch a
 second FADD. The fence also waits for a frame of the earlier fence epoch at
 another destination, which retires at any time, so a formed frame can wait
-at the base PSN without being sent.
+at the base PSN without being sent. The responder completes the frames it
+has accepted in any order, and sets the SACK bit by the rule of the SACK
+field in Frame format.
 
 The requester follows the rules of Retransmission and Credit window above.
 A frame takes its PSN when it is formed and is sent later, in PSN order, so
@@ -1040,9 +1047,11 @@ frame at its ACK PSN again. The model checks that:
   stay in order,
 * the responder's received bits and ACK PSN, and every ACK PSN and SACK bit
   in flight, name only sent PSNs,
+* a fast retransmission sends only a frame that the responder had not
+  received when it built the ACK,
 * the work can always complete.
 
-It explores 475,972 states in about a minute and found no error. With the
+It explores 584,212 states in one to two minutes and found no error. With the
 retry limit taken out, a destination never goes DOWN, and every frame can
 still complete normally. Variants with one rule removed each fail, which
 shows that the rules above are needed (``model/variants.sh`` runs them):
@@ -1062,7 +1071,9 @@ shows that the rules above are needed (``model/variants.sh`` runs them):
 * clearing the deadline when the oldest frame retires, while a later sent
   frame is unretired, leaves a lost frame unsent forever,
 * completing answered frames when the destination goes DOWN lands RESP data
-  after its completion.
+  after its completion,
+* setting the SACK bit of a completed frame while the frame at the ACK PSN
+  still executes sends that frame again, although the responder holds it.
 
 Bounding ACK PSNs and SACK bits by the sent PSN, instead of the next PSN,
 changes nothing in the model. A responder acknowledges only frames it has
@@ -1083,8 +1094,8 @@ Writing the model settled these rules:
 The model leaves out several records per frame, the response credit, the
 key checks and NAKs, DOWN requested by software in mid-operation, the order
 of retransmissions behind new frames in TX, and all timing (RTO, the timer
-resolution and the spacing of fast retransmissions). It needs about a
-minute on two threads with channels of two messages. With three messages
+resolution and the spacing of fast retransmissions). It needs one to two
+minutes with channels of two messages. With three messages
 each way it had not finished after five minutes.
 
 A second model (``model/mr_rx_pipeline.m``) follows one source's receive
