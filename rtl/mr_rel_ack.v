@@ -38,7 +38,9 @@ module mr_rel_ack #(
     input  wire [NUM_PEERS-1:0] fast_blocked,
 
     output wire ack_idle,
-    output wire cnt_bad_ack
+    output wire cnt_bad_ack,
+    output wire cnt_ack_unsent,
+    output wire cnt_ack_retired
 );
 
   // ACK engine states
@@ -70,6 +72,8 @@ module mr_rel_ack #(
   reg     [      23:0] ack_scan_psn;
   reg     [ OUT_W-1:0] ack_scan_left;
   reg                  bad_ack_reg;
+  reg                  ack_unsent_reg;
+  reg                  ack_retired_reg;
   reg     [      64:0] fast_mask_reg;
   reg                  fast_go_reg;
 
@@ -131,6 +135,22 @@ module mr_rel_ack #(
   end
 
   wire sack_beyond = ((ack_sack & ~sack_window) != 64'd0);
+
+  // Split a bad ACK PSN by its distance above the sent PSN
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [23:0] ack_over = ack_dist - {{(24 - OUT_W) {1'b0}}, ack_out};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ack_bad_psn = (ack_state == A_CALC2) && !ack_abort && !ack_valid_psn;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ack_unsent_reg  <= 1'b0;
+      ack_retired_reg <= 1'b0;
+    end else begin
+      ack_unsent_reg  <= ack_bad_psn && !ack_over[23];
+      ack_retired_reg <= ack_bad_psn && ack_over[23];
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -249,5 +269,7 @@ module mr_rel_ack #(
 
   assign ack_idle = (ack_state == A_IDLE);
   assign cnt_bad_ack = bad_ack_reg;
+  assign cnt_ack_unsent = ack_unsent_reg;
+  assign cnt_ack_retired = ack_retired_reg;
 
 endmodule

@@ -74,7 +74,9 @@ module mr_rel_retx #(
     output wire [NUM_PEERS-1:0] retry_exceeded,
     output wire [NUM_PEERS-1:0] retx_busy,
     output wire                 retx_idle,
-    output wire                 cnt_timeout
+    output wire                 cnt_timeout,
+    output wire                 cnt_retx_timeout,
+    output wire                 cnt_retx_sack
 );
 
   // Round queue entry
@@ -91,7 +93,8 @@ module mr_rel_retx #(
   localparam integer O_PSN = O_PEER + PEER_W;
   localparam integer O_HEAD = O_PSN + 24;
   localparam integer O_COUNT = O_HEAD + SLOT_W;
-  localparam integer O_W = O_COUNT + 7;
+  localparam integer O_TIMEOUT = O_COUNT + 7;
+  localparam integer O_W = O_TIMEOUT + 1;
   localparam integer O_ADDR_W = 2;
   localparam integer O_DEPTH = 1 << O_ADDR_W;
 
@@ -376,6 +379,7 @@ module mr_rel_retx #(
   assign out_push_data[O_PSN+:24] = res_psn;
   assign out_push_data[O_HEAD+:SLOT_W] = res_head;
   assign out_push_data[O_COUNT+:7] = res_count;
+  assign out_push_data[O_TIMEOUT] = res_timeout;
 
   mr_fifo #(
       .WIDTH (O_W),
@@ -409,6 +413,24 @@ module mr_rel_retx #(
   assign m_retx_psn = out_data[O_PSN+:24];
   assign m_retx_head_slot = out_data[O_HEAD+:SLOT_W];
   assign m_retx_count = out_data[O_COUNT+:7];
+
+  // Count frames sent again by cause as they leave for the packer
+  reg  retx_timeout_reg;
+  reg  retx_sack_reg;
+  wire out_taken = m_retx_valid && m_retx_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      retx_timeout_reg <= 1'b0;
+      retx_sack_reg <= 1'b0;
+    end else begin
+      retx_timeout_reg <= out_taken && out_data[O_TIMEOUT];
+      retx_sack_reg <= out_taken && !out_data[O_TIMEOUT];
+    end
+  end
+
+  assign cnt_retx_timeout = retx_timeout_reg;
+  assign cnt_retx_sack = retx_sack_reg;
 
   assign retx_idle = !exp_valid_reg && !q_valid && !walk_valid_reg && !out_valid &&
       (inflight_reg == 3'd0);

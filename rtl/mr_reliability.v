@@ -104,7 +104,11 @@ module mr_reliability #(
     output wire                 cnt_dup_resp,
     output wire                 cnt_stray_resp,
     output wire                 cnt_retransmit,
-    output wire                 cnt_timeout
+    output wire                 cnt_timeout,
+    output wire                 cnt_ack_unsent,
+    output wire                 cnt_ack_retired,
+    output wire                 cnt_retx_timeout,
+    output wire                 cnt_retx_sack
 );
 
   localparam integer PEER_W = (NUM_PEERS > 1) ? $clog2(NUM_PEERS) : 1;
@@ -298,7 +302,9 @@ module mr_reliability #(
       .fast_mask(fast_mask),
       .fast_blocked(fast_blocked),
       .ack_idle(ack_idle),
-      .cnt_bad_ack(cnt_bad_ack)
+      .cnt_bad_ack(cnt_bad_ack),
+      .cnt_ack_unsent(cnt_ack_unsent),
+      .cnt_ack_retired(cnt_ack_retired)
   );
 
   // Retire walks
@@ -432,7 +438,9 @@ module mr_reliability #(
       .retry_exceeded(retry_exceeded),
       .retx_busy(retx_busy),
       .retx_idle(retx_idle),
-      .cnt_timeout(cnt_timeout)
+      .cnt_timeout(cnt_timeout),
+      .cnt_retx_timeout(cnt_retx_timeout),
+      .cnt_retx_sack(cnt_retx_sack)
   );
 
   // Credit windows
