@@ -72,7 +72,9 @@ module mr_tx_arb #(
     output wire tx_idle,
     output wire cnt_tx_req,
     output wire cnt_tx_resp,
-    output wire cnt_tx_ack
+    output wire cnt_tx_ack,
+    output wire cnt_tx_throttle,
+    output wire [12:0] cnt_tx_bytes
 );
   `include "mr_defs.vh"
 
@@ -213,7 +215,9 @@ module mr_tx_arb #(
       .out_idle(out_idle),
       .cnt_tx_req(cnt_tx_req),
       .cnt_tx_resp(cnt_tx_resp),
-      .cnt_tx_ack(cnt_tx_ack)
+      .cnt_tx_ack(cnt_tx_ack),
+      .cnt_tx_throttle(cnt_tx_throttle),
+      .cnt_tx_bytes(cnt_tx_bytes)
   );
 
   assign tx_idle = head_idle && out_idle;

@@ -72,7 +72,9 @@ module mr_tx_arb_beat #(
     output wire out_idle,
     output wire cnt_tx_req,
     output wire cnt_tx_resp,
-    output wire cnt_tx_ack
+    output wire cnt_tx_ack,
+    output wire cnt_tx_throttle,
+    output wire [12:0] cnt_tx_bytes
 );
   `include "mr_defs.vh"
 
@@ -83,6 +85,9 @@ module mr_tx_arb_beat #(
   localparam [1:0] TYPE_REQ = MR_FT_REQ[1:0];
   localparam [1:0] TYPE_RESP = MR_FT_RESP[1:0];
   localparam [1:0] TYPE_ACK = MR_FT_ACK[1:0];
+
+  // Ethernet header ahead of the IPv4 total length
+  localparam [12:0] ETH_HDR_BYTES = 13'd14;
 
   // Read the receive window for the header in build, or else for the next
   // frame's peer, so that queued headers pick up newer ACK state
@@ -197,6 +202,8 @@ module mr_tx_arb_beat #(
   reg out_retx_reg;
   reg [7:0] out_peer_reg;
   reg [MR_PSN_W-1:0] out_psn_reg;
+  reg out_throttle_reg;
+  reg [12:0] out_bytes_reg;
   reg [DATA_W-1:0] beat_data;
   reg [DATA_W/8-1:0] last_keep;
 
@@ -296,7 +303,9 @@ module mr_tx_arb_beat #(
     if (take_head) begin
       out_retx_reg <= h_retx;
       out_peer_reg <= h_peer;
-      out_psn_reg  <= h_psn;
+      out_psn_reg <= h_psn;
+      out_throttle_reg <= throttle;
+      out_bytes_reg <= h_ip_length[12:0] + ETH_HDR_BYTES;
     end
   end
 
@@ -315,20 +324,26 @@ module mr_tx_arb_beat #(
   assign m_axis_tx_tlast  = out_last_reg;
 
   // Count sent frames and report idle
-  reg  cnt_req_reg;
-  reg  cnt_resp_reg;
-  reg  cnt_ack_reg;
+  reg cnt_req_reg;
+  reg cnt_resp_reg;
+  reg cnt_ack_reg;
+  reg cnt_throttle_reg;
+  reg [12:0] cnt_bytes_reg;
   wire sent = out_valid_reg && m_axis_tx_tready && out_last_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      cnt_req_reg  <= 1'b0;
+      cnt_req_reg <= 1'b0;
       cnt_resp_reg <= 1'b0;
-      cnt_ack_reg  <= 1'b0;
+      cnt_ack_reg <= 1'b0;
+      cnt_throttle_reg <= 1'b0;
+      cnt_bytes_reg <= 13'd0;
     end else begin
-      cnt_req_reg  <= sent && (out_type_reg == TYPE_REQ);
+      cnt_req_reg <= sent && (out_type_reg == TYPE_REQ);
       cnt_resp_reg <= sent && (out_type_reg == TYPE_RESP);
-      cnt_ack_reg  <= sent && (out_type_reg == TYPE_ACK);
+      cnt_ack_reg <= sent && (out_type_reg == TYPE_ACK);
+      cnt_throttle_reg <= sent && out_throttle_reg;
+      cnt_bytes_reg <= sent ? out_bytes_reg : 13'd0;
     end
   end
 
@@ -343,6 +358,8 @@ module mr_tx_arb_beat #(
   assign cnt_tx_req = cnt_req_reg;
   assign cnt_tx_resp = cnt_resp_reg;
   assign cnt_tx_ack = cnt_ack_reg;
+  assign cnt_tx_throttle = cnt_throttle_reg;
+  assign cnt_tx_bytes = cnt_bytes_reg;
   assign out_idle = first_beat && !out_valid_reg;
 
 endmodule
