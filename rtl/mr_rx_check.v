@@ -39,6 +39,9 @@ module mr_rx_check #(
     output wire [      31:0] verdict_cnt,
     output wire [DESC_W-1:0] verdict_desc,
     output wire [BEAT_W-1:0] verdict_rows,
+    output wire [      12:0] verdict_len,
+    output wire [       1:0] verdict_type,
+    output wire              verdict_throttle,
     output wire              idle
 );
   `include "mr_defs.vh"
@@ -329,6 +332,7 @@ module mr_rx_check #(
   reg e4_peer_up_reg;
   reg e4_epoch_ok_reg;
   reg e4_records_ok_reg;
+  reg [12:0] e4_len_reg;
   reg [12:0] e4_body_reg;
   reg [BEAT_W-1:0] e4_rows_reg;
   reg [1:0] e4_type_reg;
@@ -360,6 +364,7 @@ module mr_rx_check #(
     e4_peer_up_reg <= e3_peer_up_reg;
     e4_epoch_ok_reg <= e3_epoch_ok_reg;
     e4_records_ok_reg <= e3_walk_ok && (e3_records_reg <= MAX_RECORDS_B);
+    e4_len_reg <= e3_len_reg;
     e4_body_reg <= e3_body_reg;
     e4_rows_reg <= e3_rows_reg;
     e4_type_reg <= e3_type_reg;
@@ -395,6 +400,9 @@ module mr_rx_check #(
   reg [      31:0] e5_cnt_reg;
   reg [DESC_W-1:0] e5_desc_reg;
   reg [BEAT_W-1:0] e5_rows_reg;
+  reg [      12:0] e5_len_reg;
+  reg [       1:0] e5_type_reg;
+  reg              e5_throttle_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -417,6 +425,9 @@ module mr_rx_check #(
       e4_rows_reg
     };
     e5_rows_reg <= e4_rows_reg;
+    e5_len_reg <= e4_len_reg;
+    e5_type_reg <= e4_type_reg;
+    e5_throttle_reg <= e4_throttle_reg;
   end
 
   assign frame_type = h_type;
@@ -425,6 +436,9 @@ module mr_rx_check #(
   assign verdict_cnt = e5_cnt_reg;
   assign verdict_desc = e5_desc_reg;
   assign verdict_rows = e5_rows_reg;
+  assign verdict_len = e5_len_reg;
+  assign verdict_type = e5_type_reg;
+  assign verdict_throttle = e5_throttle_reg;
   assign idle = !e1_valid_reg && !e2_valid_reg && !e3_valid_reg && !e4_valid_reg && !e5_valid_reg;
 
   // Mark source bits above the peer count unused

@@ -79,7 +79,12 @@ module mr_rx_parser #(
 
     output wire        throttle,
     output wire        rx_idle,
-    output wire [31:0] cnt_inc
+    output wire [31:0] cnt_inc,
+    output wire        cnt_rx_req,
+    output wire        cnt_rx_resp,
+    output wire        cnt_rx_ack,
+    output wire        cnt_rx_throttle,
+    output wire [12:0] cnt_rx_bytes
 );
   `include "mr_defs.vh"
 
@@ -192,6 +197,9 @@ module mr_rx_parser #(
   wire [      31:0] verdict_cnt;
   wire [  CF_W-1:0] verdict_desc;
   wire [BEAT_W-1:0] verdict_rows;
+  wire [      12:0] verdict_len;
+  wire [       1:0] verdict_type;
+  wire              verdict_throttle;
   wire              check_idle;
 
   mr_rx_check #(
@@ -224,6 +232,9 @@ module mr_rx_parser #(
       .verdict_cnt(verdict_cnt),
       .verdict_desc(verdict_desc),
       .verdict_rows(verdict_rows),
+      .verdict_len(verdict_len),
+      .verdict_type(verdict_type),
+      .verdict_throttle(verdict_throttle),
       .idle(check_idle)
   );
 
@@ -355,6 +366,35 @@ module mr_rx_parser #(
   end
 
   assign cnt_inc = cnt_reg;
+
+  // Count accepted frames by type, their bytes and THROTTLE
+  reg cnt_rx_req_reg;
+  reg cnt_rx_resp_reg;
+  reg cnt_rx_ack_reg;
+  reg cnt_rx_throttle_reg;
+  reg [12:0] cnt_rx_bytes_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cnt_rx_req_reg <= 1'b0;
+      cnt_rx_resp_reg <= 1'b0;
+      cnt_rx_ack_reg <= 1'b0;
+      cnt_rx_throttle_reg <= 1'b0;
+      cnt_rx_bytes_reg <= 13'd0;
+    end else begin
+      cnt_rx_req_reg <= frame_commit && (verdict_type == MR_FT_REQ[1:0]);
+      cnt_rx_resp_reg <= frame_commit && (verdict_type == MR_FT_RESP[1:0]);
+      cnt_rx_ack_reg <= frame_commit && (verdict_type == MR_FT_ACK[1:0]);
+      cnt_rx_throttle_reg <= frame_commit && verdict_throttle;
+      cnt_rx_bytes_reg <= frame_commit ? verdict_len : 13'd0;
+    end
+  end
+
+  assign cnt_rx_req = cnt_rx_req_reg;
+  assign cnt_rx_resp = cnt_rx_resp_reg;
+  assign cnt_rx_ack = cnt_rx_ack_reg;
+  assign cnt_rx_throttle = cnt_rx_throttle_reg;
+  assign cnt_rx_bytes = cnt_rx_bytes_reg;
 
   // Compare the committed bytes alone, so that a frame still arriving or
   // dropped never sets THROTTLE
