@@ -453,7 +453,8 @@ module mr_engine #(
 
   // Lanes
   wire [NUM_PORTS-1:0] lane_idle;
-  wire [NUM_PORTS*32-1:0] lane_cnt_inc;
+  wire [NUM_PORTS*64-1:0] lane_cnt_inc;
+  wire [NUM_PORTS*6*13-1:0] lane_cnt_bytes;
 
   generate
     if (NUM_PORTS != 1) begin : g_lane_check
@@ -597,7 +598,8 @@ module mr_engine #(
           .s_axis_rx_tlast(s_axis_rx_tlast[lane]),
           .s_axis_rx_tuser(s_axis_rx_tuser[lane]),
           .lane_idle(lane_idle[lane]),
-          .cnt_inc(lane_cnt_inc[lane*32+:32])
+          .cnt_inc(lane_cnt_inc[lane*64+:64]),
+          .cnt_bytes(lane_cnt_bytes[lane*6*13+:6*13])
       );
     end
   endgenerate
@@ -607,14 +609,13 @@ module mr_engine #(
 
   reg [63:0] cnt_all;
   always @(*) begin
-    cnt_all = {32'd0, lane_cnt_inc[31:0]};
+    cnt_all = lane_cnt_inc[63:0];
     cnt_all[MR_CNT_WQE_ERRORS] = dec_cnt_error;
     cnt_all[MR_CNT_CQ_FULL_STALLS] = cq_full_stall;
     cnt_all[MR_CNT_WQE_BAD_OPCODE+:9] = dec_cnt_bad;
   end
   assign cnt_inc   = cnt_all;
 
-  // No unit reports frame bytes yet
-  assign cnt_bytes = {6 * 13{1'b0}};
+  assign cnt_bytes = lane_cnt_bytes[6*13-1:0];
 
 endmodule

@@ -152,8 +152,9 @@ module mr_lane #(
     input  wire                s_axis_rx_tlast,
     input  wire                s_axis_rx_tuser,
 
-    output wire        lane_idle,
-    output wire [31:0] cnt_inc
+    output wire            lane_idle,
+    output wire [    63:0] cnt_inc,
+    output wire [6*13-1:0] cnt_bytes
 );
   `include "mr_defs.vh"
 
@@ -441,6 +442,11 @@ module mr_lane #(
   wire              throttle;
   wire              rx_idle;
   wire [      31:0] rx_cnt_inc;
+  wire              rx_cnt_req;
+  wire              rx_cnt_resp;
+  wire              rx_cnt_ack;
+  wire              rx_cnt_throttle;
+  wire [      12:0] rx_cnt_bytes;
 
   mr_rx_parser #(
       .DATA_W(DATA_W),
@@ -507,7 +513,12 @@ module mr_lane #(
       .m_resp_body_last(rxp_body_last),
       .throttle(throttle),
       .rx_idle(rx_idle),
-      .cnt_inc(rx_cnt_inc)
+      .cnt_inc(rx_cnt_inc),
+      .cnt_rx_req(rx_cnt_req),
+      .cnt_rx_resp(rx_cnt_resp),
+      .cnt_rx_ack(rx_cnt_ack),
+      .cnt_rx_throttle(rx_cnt_throttle),
+      .cnt_rx_bytes(rx_cnt_bytes)
   );
 
   // Receive window
@@ -795,6 +806,10 @@ module mr_lane #(
   wire                 rel_stray_resp;
   wire                 rel_retransmit;
   wire                 rel_timeout;
+  wire                 rel_ack_unsent;
+  wire                 rel_ack_retired;
+  wire                 rel_retx_timeout;
+  wire                 rel_retx_sack;
 
   mr_reliability #(
       .NUM_PEERS(NUM_PEERS),
@@ -876,7 +891,11 @@ module mr_lane #(
       .cnt_dup_resp(rel_dup_resp),
       .cnt_stray_resp(rel_stray_resp),
       .cnt_retransmit(rel_retransmit),
-      .cnt_timeout(rel_timeout)
+      .cnt_timeout(rel_timeout),
+      .cnt_ack_unsent(rel_ack_unsent),
+      .cnt_ack_retired(rel_ack_retired),
+      .cnt_retx_timeout(rel_retx_timeout),
+      .cnt_retx_sack(rel_retx_sack)
   );
 
   // Landing of RESP data
@@ -933,6 +952,8 @@ module mr_lane #(
   wire tx_cnt_req;
   wire tx_cnt_resp;
   wire tx_cnt_ack;
+  wire tx_cnt_throttle;
+  wire [12:0] tx_cnt_bytes;
 
   mr_tx_arb #(
       .DATA_W(DATA_W),
@@ -990,7 +1011,9 @@ module mr_lane #(
       .tx_idle(tx_idle),
       .cnt_tx_req(tx_cnt_req),
       .cnt_tx_resp(tx_cnt_resp),
-      .cnt_tx_ack(tx_cnt_ack)
+      .cnt_tx_ack(tx_cnt_ack),
+      .cnt_tx_throttle(tx_cnt_throttle),
+      .cnt_tx_bytes(tx_cnt_bytes)
   );
 
   // Memory master
@@ -1066,9 +1089,9 @@ module mr_lane #(
       land_idle && tx_idle && port_idle;
 
   // Counters of this lane
-  reg [31:0] cnt_lane;
+  reg [63:0] cnt_lane;
   always @(*) begin
-    cnt_lane = rx_cnt_inc;
+    cnt_lane = {32'd0, rx_cnt_inc};
     cnt_lane[MR_CNT_RX_BAD_ACK] = rx_cnt_inc[MR_CNT_RX_BAD_ACK] | rel_bad_ack;
     cnt_lane[MR_CNT_RX_DUP_RESP] = rx_cnt_inc[MR_CNT_RX_DUP_RESP] | rel_dup_resp;
     cnt_lane[MR_CNT_RX_STRAY_RESP] = rx_cnt_inc[MR_CNT_RX_STRAY_RESP] | rel_stray_resp;
@@ -1081,7 +1104,26 @@ module mr_lane #(
     cnt_lane[MR_CNT_TIMEOUTS] = rel_timeout;
     cnt_lane[MR_CNT_MEM_ERRORS] = packer_mem_error | responder_mem_error | atomic_mem_error |
         resp_mem_error | land_mem_error;
+    cnt_lane[MR_CNT_RX_ACK_UNSENT] = rel_ack_unsent;
+    cnt_lane[MR_CNT_RX_ACK_RETIRED] = rel_ack_retired;
+    cnt_lane[MR_CNT_RETX_TIMEOUT] = rel_retx_timeout;
+    cnt_lane[MR_CNT_RETX_SACK] = rel_retx_sack;
+    cnt_lane[MR_CNT_TX_THROTTLE] = tx_cnt_throttle;
+    cnt_lane[MR_CNT_RX_THROTTLE] = rx_cnt_throttle;
+    cnt_lane[MR_CNT_RX_REQ] = rx_cnt_req;
+    cnt_lane[MR_CNT_RX_RESP] = rx_cnt_resp;
+    cnt_lane[MR_CNT_RX_ACK] = rx_cnt_ack;
   end
   assign cnt_inc = cnt_lane;
+
+  // Frame bytes by type, in the order of the byte counters
+  assign cnt_bytes = {
+    rx_cnt_ack ? rx_cnt_bytes : 13'd0,
+    rx_cnt_resp ? rx_cnt_bytes : 13'd0,
+    rx_cnt_req ? rx_cnt_bytes : 13'd0,
+    tx_cnt_ack ? tx_cnt_bytes : 13'd0,
+    tx_cnt_resp ? tx_cnt_bytes : 13'd0,
+    tx_cnt_req ? tx_cnt_bytes : 13'd0
+  };
 
 endmodule
