@@ -5,3 +5,4 @@
 -f ${MR_ROOT}/dv/checkers/mr_rx.f
 -f ${MR_ROOT}/dv/checkers/mr_resp.f
 -f ${MR_ROOT}/dv/checkers/mr_txport.f
+-f ${MR_ROOT}/dv/checkers/mr_lane.f
