@@ -477,7 +477,7 @@ package mr_host_pkg;
     endtask
 
     task clear_counters();
-      for (int i = 0; i < NUM_COUNTERS; i++) write_reg(REG_COUNTERS + 4 * i, 0);
+      for (int i = 0; i < NUM_COUNTER_INDEXES; i++) write_reg(REG_COUNTERS + 4 * i, 0);
     endtask
   endclass
 endpackage

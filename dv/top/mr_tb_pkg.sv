@@ -111,6 +111,19 @@ package mr_tb_pkg;
   localparam int CNT_CQ_FULL_STALLS = 28;
   localparam int CNT_MEM_ERRORS = 29;
   localparam int NUM_COUNTERS = 30;
+  localparam int CNT_RX_ACK_UNSENT = 30;
+  localparam int CNT_RX_ACK_RETIRED = 31;
+  localparam int CNT_RETX_TIMEOUT = 41;
+  localparam int CNT_RETX_SACK = 42;
+  localparam int CNT_RETRY_LIMIT = 43;
+  localparam int CNT_TX_THROTTLE = 45;
+  localparam int CNT_RX_THROTTLE = 46;
+  localparam int CNT_RX_REQ = 47;
+  localparam int CNT_RX_RESP = 48;
+  localparam int CNT_RX_ACK = 49;
+  localparam int CNT_TX_REQ_BYTES = 50;
+  localparam int CNT_RX_REQ_BYTES = 56;
+  localparam int NUM_COUNTER_INDEXES = 62;
 
   // Bench address map, the same in every node
   localparam longint unsigned SQ_BASE = 64'h0000_0000_0010_0000;
@@ -772,6 +785,12 @@ package mr_tb_pkg;
 
     // Statistics
     int tx_frames[MAX_NODES][4];
+    longint unsigned tx_bytes[MAX_NODES][4];
+    int tx_throttled[MAX_NODES];
+    int rx_typed[MAX_NODES][4];
+    longint unsigned rx_bytes[MAX_NODES][4];
+    int rx_throttled[MAX_NODES];
+    int peer_downs[MAX_NODES];
     int tx_records[MAX_NODES];
     int rx_delivered[MAX_NODES];
     longint unsigned wire_bytes[MAX_NODES];
@@ -869,6 +888,7 @@ package mr_tb_pkg;
     // Software put a peer DOWN: its unanswered requests no longer hold a fence
     function void peer_down(int node, int dest);
       lenient[node][dest] = 1;
+      peer_downs[node]++;
       foreach (outstanding[node][dest][i])
       if (!outstanding[node][dest][i].answered)
         foreach (outstanding[node][dest][i].records[k])
@@ -1016,7 +1036,11 @@ package mr_tb_pkg;
 
       ftype = f.frame_type();
       dst   = f.b[45];
-      if (ftype >= 1 && ftype <= 3) tx_frames[node][ftype]++;
+      if (ftype >= 1 && ftype <= 3) begin
+        tx_frames[node][ftype]++;
+        tx_bytes[node][ftype] += length;
+        if (f.b[43] & 1) tx_throttled[node]++;
+      end
 
       // Ethernet and IPv4
       check(dst < NUM_PEERS, {tag, ": destination node below peers"});

@@ -633,6 +633,7 @@ task automatic test_stall_peer();
     counter_expect[0][CNT_TX_REQ] = -1;
     counter_expect[0][CNT_TIMEOUTS] = retry_limit + 1;
     counter_expect[0][CNT_RETRANSMITS] = resends;
+    counter_expect[0][CNT_RETRY_LIMIT] = 1;
     check_counters(label);
     net.faults.set_pair(0, stalled, 0, 0, 0, 0);
     net.resend_allowed[0][stalled] = 0;

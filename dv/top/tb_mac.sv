@@ -97,7 +97,13 @@ module tb_mac #(
       if (rx_tvalid && rx_tready && !rst) begin
         rx_offset += 64;
         if (rx_offset >= rx_frame.b.size()) begin
+          automatic int rx_type = rx_frame.frame_type();
           net.rx_delivered[NODE]++;
+          if (rx_frame.b.size() >= 64 && rx_type >= FT_REQ && rx_type <= FT_ACK) begin
+            net.rx_typed[NODE][rx_type]++;
+            net.rx_bytes[NODE][rx_type] += rx_frame.b.size();
+            if (rx_frame.b[43] & 1) net.rx_throttled[NODE]++;
+          end
           rx_frame = null;
         end
         advance = 1;

@@ -714,6 +714,7 @@ task automatic test_retx_limit();
   check(early == 0, $sformatf(
         "retx_limit: %0d fenced frames to the live peer left before the limit was reached", early));
   counter_expect[0][CNT_TIMEOUTS] = limit + 1;
+  counter_expect[0][CNT_RETRY_LIMIT] = 1;
   check_counters("retx_limit");
 
   // Both ends reopen with a new epoch and traffic flows again

@@ -2,9 +2,15 @@
 
 localparam int WINDOW = 16384;
 
-int counter_expect[NODES][NUM_COUNTERS];
+int counter_expect[NODES][NUM_COUNTER_INDEXES];
 int base_tx[NODES][4];
 int base_rx[NODES];
+longint unsigned base_tx_bytes[NODES][4];
+int base_tx_throttled[NODES];
+int base_rx_typed[NODES][4];
+longint unsigned base_rx_bytes[NODES][4];
+int base_rx_throttled[NODES];
+int base_peer_downs[NODES];
 int base_wqe_errors[NODES];
 int wqe_errors[NODES];
 
@@ -135,11 +141,19 @@ endtask
 task automatic clear_all_counters();
   for (int n = 0; n < NODES; n++) begin
     hosts[n].clear_counters();
-    for (int t = 0; t < 4; t++) base_tx[n][t] = net.tx_frames[n][t];
+    for (int t = 0; t < 4; t++) begin
+      base_tx[n][t] = net.tx_frames[n][t];
+      base_tx_bytes[n][t] = net.tx_bytes[n][t];
+      base_rx_typed[n][t] = net.rx_typed[n][t];
+      base_rx_bytes[n][t] = net.rx_bytes[n][t];
+    end
+    base_tx_throttled[n] = net.tx_throttled[n];
+    base_rx_throttled[n] = net.rx_throttled[n];
+    base_peer_downs[n] = net.peer_downs[n];
     base_rx[n] = net.rx_delivered[n];
     base_wqe_errors[n] = count_wqe_errors(n);
     net.retx_counted[n] = net.retx_frames[n];
-    for (int c = 0; c < NUM_COUNTERS; c++) counter_expect[n][c] = -2;
+    for (int c = 0; c < NUM_COUNTER_INDEXES; c++) counter_expect[n][c] = -2;
   end
 endtask
 
@@ -178,8 +192,96 @@ task automatic check_counters(string label);
       check(values[c] == expected[c], $sformatf(
             "%s: node %0d counter %0d is %0d, expected %0d", label, n, c, values[c], expected[c]));
     $display("[%0t] %s: node %0d counters %p", $time, label, n, values);
+    check_frame_counters(label, n, values, receive_drops == 0 &&
+                         counter_expect[n][CNT_RX_FRAMES] == -2);
   end
   clear_all_counters();
+endtask
+
+// Compare or bound one counter
+function automatic void check_count(string label, int node, string name, longint unsigned value,
+                                    longint unsigned bench, bit exact);
+  if (exact)
+    check(value == bench, $sformatf(
+          "%s: node %0d %s is %0d, the bench counts %0d", label, node, name, value, bench));
+  else
+    check(value <= bench, $sformatf(
+          "%s: node %0d %s is %0d, above the bench's %0d", label, node, name, value, bench));
+endfunction
+
+// Check the counters from index 30 against the frames seen at the ports. The receive counts are
+// exact only when no frame was dropped by the receive checks, and bounds otherwise.
+task automatic check_frame_counters(string label, int node, int values[NUM_COUNTERS],
+                                    bit rx_exact);
+  bit [31:0] word[NUM_COUNTER_INDEXES];
+  bit [31:0] retry_limit;
+  longint unsigned bytes[6];
+  int typed[4];
+  longint unsigned rx_sum;
+  bit tx_exact = 1;
+  bit retx_exact;
+  string names[4] = '{"", "REQ", "RESP", "ACK"};
+
+  // Read the low word of each byte counter ahead of its high word
+  for (int c = NUM_COUNTERS; c < NUM_COUNTER_INDEXES; c++)
+    hosts[node].read_reg(REG_COUNTERS + 4 * c, word[c]);
+  hosts[node].read_reg(REG_RETRY_LIMIT, retry_limit);
+  for (int k = 0; k < 6; k++)
+    bytes[k] = {word[CNT_TX_REQ_BYTES+2*k+1], word[CNT_TX_REQ_BYTES+2*k]};
+  for (int t = FT_REQ; t <= FT_ACK; t++) typed[t] = word[CNT_RX_REQ+t-FT_REQ];
+
+  // Frames sent, by type, in bytes and with THROTTLE
+  for (int t = FT_REQ; t <= FT_ACK; t++) if (counter_expect[node][CNT_TX_REQ+t-FT_REQ] != -2) tx_exact = 0;
+  for (int t = FT_REQ; t <= FT_ACK; t++)
+    check_count(label, node, {"TX_", names[t], "_BYTES"}, bytes[t-FT_REQ],
+                net.tx_bytes[node][t] - base_tx_bytes[node][t], tx_exact);
+  check_count(label, node, "TX_THROTTLE", word[CNT_TX_THROTTLE],
+              net.tx_throttled[node] - base_tx_throttled[node], tx_exact);
+
+  // Frames accepted, by type, in bytes and with THROTTLE
+  for (int t = FT_REQ; t <= FT_ACK; t++) begin
+    check_count(label, node, {"RX_", names[t]}, typed[t],
+                net.rx_typed[node][t] - base_rx_typed[node][t], rx_exact);
+    check_count(label, node, {"RX_", names[t], "_BYTES"}, bytes[t-FT_REQ+3],
+                net.rx_bytes[node][t] - base_rx_bytes[node][t], rx_exact);
+    check(bytes[t-FT_REQ+3] >= 64 * typed[t] && bytes[t-FT_REQ+3] <= MAX_FRAME * typed[t],
+          $sformatf("%s: node %0d RX_%s_BYTES %0d fits %0d frames", label, node, names[t],
+                    bytes[t-FT_REQ+3], typed[t]));
+  end
+  check_count(label, node, "RX_THROTTLE", word[CNT_RX_THROTTLE],
+              net.rx_throttled[node] - base_rx_throttled[node], rx_exact);
+
+  // Identities
+  rx_sum = typed[FT_REQ] + typed[FT_RESP] + typed[FT_ACK];
+  check(values[CNT_RX_FRAMES] == rx_sum, $sformatf(
+        "%s: node %0d RX_FRAMES %0d equals RX_REQ + RX_RESP + RX_ACK %0d", label, node,
+        values[CNT_RX_FRAMES], rx_sum));
+  check(word[CNT_RX_ACK_UNSENT] + word[CNT_RX_ACK_RETIRED] <= values[CNT_RX_BAD_ACK], $sformatf(
+        "%s: node %0d RX_ACK_UNSENT %0d + RX_ACK_RETIRED %0d within RX_BAD_ACK %0d", label, node,
+        word[CNT_RX_ACK_UNSENT], word[CNT_RX_ACK_RETIRED], values[CNT_RX_BAD_ACK]));
+
+  // A frame handed on for retransmission is dropped only if its destination leaves UP first
+  retx_exact = (net.peer_downs[node] == base_peer_downs[node]) && (word[CNT_RETRY_LIMIT] == 0);
+  check_count(label, node, "RETRANSMITS", values[CNT_RETRANSMITS],
+              word[CNT_RETX_TIMEOUT] + word[CNT_RETX_SACK], retx_exact);
+  check(word[CNT_RETX_TIMEOUT] <= values[CNT_TIMEOUTS], $sformatf(
+        "%s: node %0d RETX_TIMEOUT %0d within TIMEOUTS %0d", label, node, word[CNT_RETX_TIMEOUT],
+        values[CNT_TIMEOUTS]));
+
+  // Each DOWN at the retry limit follows RETRY_LIMIT + 1 expiries of its destination
+  if (counter_expect[node][CNT_RETRY_LIMIT] >= 0)
+    check_count(label, node, "RETRY_LIMIT", word[CNT_RETRY_LIMIT],
+                counter_expect[node][CNT_RETRY_LIMIT], 1);
+  check(word[CNT_RETRY_LIMIT] * (retry_limit[3:0] + 1) <= values[CNT_TIMEOUTS], $sformatf(
+        "%s: node %0d RETRY_LIMIT %0d fits TIMEOUTS %0d", label, node, word[CNT_RETRY_LIMIT],
+        values[CNT_TIMEOUTS]));
+
+  $display(
+      "[%0t] %s: node %0d RX REQ %0d RESP %0d ACK %0d, bytes TX %0d %0d %0d RX %0d %0d %0d, THROTTLE TX %0d RX %0d, RETX TIMEOUT %0d SACK %0d, bad ACK UNSENT %0d RETIRED %0d, RETRY_LIMIT %0d (%s receive counts)",
+      $time, label, node, typed[FT_REQ], typed[FT_RESP], typed[FT_ACK], bytes[0], bytes[1],
+      bytes[2], bytes[3], bytes[4], bytes[5], word[CNT_TX_THROTTLE], word[CNT_RX_THROTTLE],
+      word[CNT_RETX_TIMEOUT], word[CNT_RETX_SACK], word[CNT_RX_ACK_UNSENT],
+      word[CNT_RX_ACK_RETIRED], word[CNT_RETRY_LIMIT], rx_exact ? "exact" : "bounded");
 endtask
 
 function automatic void drive_reset(int node, bit value);
