@@ -477,7 +477,14 @@ package mr_host_pkg;
     endtask
 
     task clear_counters();
-      for (int i = 0; i < NUM_COUNTER_INDEXES; i++) write_reg(REG_COUNTERS + 4 * i, 0);
+      for (int i = 0; i < NUM_COUNTERS; i++) write_reg(REG_COUNTERS + 4 * i, 0);
+    endtask
+
+    // Counters from index 30 that the bench checks, each byte counter by its low word
+    task clear_frame_counters();
+      foreach (FRAME_COUNTERS[i])
+      if (FRAME_COUNTERS[i] < CNT_TX_REQ_BYTES || FRAME_COUNTERS[i] % 2 == 0)
+        write_reg(REG_COUNTERS + 4 * FRAME_COUNTERS[i], 0);
     endtask
   endclass
 endpackage

@@ -124,6 +124,9 @@ package mr_tb_pkg;
   localparam int CNT_TX_REQ_BYTES = 50;
   localparam int CNT_RX_REQ_BYTES = 56;
   localparam int NUM_COUNTER_INDEXES = 62;
+  localparam int FRAME_COUNTERS[22] = '{
+      30, 31, 41, 42, 43, 45, 46, 47, 48, 49, 50, 51, 52, 53, 54, 55, 56, 57, 58, 59, 60, 61
+  };
 
   // Bench address map, the same in every node
   localparam longint unsigned SQ_BASE = 64'h0000_0000_0010_0000;

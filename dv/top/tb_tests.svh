@@ -11,6 +11,7 @@ int base_rx_typed[NODES][4];
 longint unsigned base_rx_bytes[NODES][4];
 int base_rx_throttled[NODES];
 int base_peer_downs[NODES];
+bit frame_counters_clean[NODES] = '{default: 1};
 int base_wqe_errors[NODES];
 int wqe_errors[NODES];
 
@@ -141,6 +142,8 @@ endtask
 task automatic clear_all_counters();
   for (int n = 0; n < NODES; n++) begin
     hosts[n].clear_counters();
+    if (!frame_counters_clean[n]) hosts[n].clear_frame_counters();
+    frame_counters_clean[n] = 0;
     for (int t = 0; t < 4; t++) begin
       base_tx[n][t] = net.tx_frames[n][t];
       base_tx_bytes[n][t] = net.tx_bytes[n][t];
@@ -222,9 +225,8 @@ task automatic check_frame_counters(string label, int node, int values[NUM_COUNT
   bit retx_exact;
   string names[4] = '{"", "REQ", "RESP", "ACK"};
 
-  // Read the low word of each byte counter ahead of its high word
-  for (int c = NUM_COUNTERS; c < NUM_COUNTER_INDEXES; c++)
-    hosts[node].read_reg(REG_COUNTERS + 4 * c, word[c]);
+  // Read the low word of each byte counter ahead of its high word, and clear them all after
+  foreach (FRAME_COUNTERS[i]) hosts[node].read_reg(REG_COUNTERS + 4 * FRAME_COUNTERS[i], word[FRAME_COUNTERS[i]]);
   hosts[node].read_reg(REG_RETRY_LIMIT, retry_limit);
   for (int k = 0; k < 6; k++)
     bytes[k] = {word[CNT_TX_REQ_BYTES+2*k+1], word[CNT_TX_REQ_BYTES+2*k]};
@@ -282,6 +284,8 @@ task automatic check_frame_counters(string label, int node, int values[NUM_COUNT
       bytes[2], bytes[3], bytes[4], bytes[5], word[CNT_TX_THROTTLE], word[CNT_RX_THROTTLE],
       word[CNT_RETX_TIMEOUT], word[CNT_RETX_SACK], word[CNT_RX_ACK_UNSENT],
       word[CNT_RX_ACK_RETIRED], word[CNT_RETRY_LIMIT], rx_exact ? "exact" : "bounded");
+  hosts[node].clear_frame_counters();
+  frame_counters_clean[node] = 1;
 endtask
 
 function automatic void drive_reset(int node, bit value);
