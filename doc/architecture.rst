@@ -88,6 +88,34 @@ carries into the high word a cycle later, so a read of the low word captures
 the high word with that carry added, and the pair read is always one value.
 ``irq_event`` from commit sets IRQ_STATUS[0].
 
+Each lane gathers its events into a 64-bit ``cnt_inc`` and six 13-bit
+``cnt_bytes`` lanes, and every event leaves its unit from a register:
+
+=========================  ====================================================
+Unit                       Events
+=========================  ====================================================
+``mr_rx_check``            receive drops and RX_FRAMES, from stage e5
+``mr_rx_parser``           RX_REQ, RX_RESP, RX_ACK, RX_THROTTLE and the length
+                           of each accepted frame, a cycle after the verdict,
+                           in the same cycle as RX_FRAMES
+``mr_tx_arb_beat``         TX_REQ, TX_RESP, TX_ACK, TX_THROTTLE and the frame
+                           length (IPv4 total length + 14, taken with the
+                           first beat), a cycle after the last beat
+``mr_rel_ack``             RX_BAD_ACK, and RX_ACK_UNSENT or RX_ACK_RETIRED from
+                           bit 23 of the ACK PSN minus the sent PSN
+``mr_rel_retx``            RETX_TIMEOUT or RETX_SACK as a frame leaves the
+                           output queue for the packer, the cause kept in the
+                           queue entry
+``mr_reliability``         RETRANSMITS as the first beat of a frame sent again
+                           is reported
+=========================  ====================================================
+
+The lane routes the frame length to the byte lane of the frame's type, and
+the byte counter adds it to its low word, so no stage holds more than one
+32-bit add. ``mr_lane_counters_chk`` checks that every accepted frame has
+one type, that bytes come only with their frame, that each bad ACK PSN lies
+on one side, and that no more frames are sent again than were handed on.
+
 A key word is written in the cycle that ``bvalid`` rises, so a WQE that the
 decoder takes in the cycle of the B handshake or later is checked against
 it, two cycles ahead of the specification's limit.

@@ -262,21 +262,28 @@ Index  Name                  Counts
 60–61  RX_ACK_BYTES          bytes of ACK and NAK frames accepted (64 bits)
 =====  ====================  ======================================================
 
-In this release the register file has all 64 indexes, but only counters 0
-to 16, 20 to 29, 32 to 40 and 43 count. Counters 17, 18, 19, 30, 31, 41, 42
-and 44 to 61 stay at zero, because the record key checks, NAKs, the second
-port, the split of RX_BAD_ACK and of RETRANSMITS, the throttle counts, the
-counts by frame type and the byte counts are not reported to the register
-file yet. RETRY_LIMIT counts every destination that the hardware takes DOWN,
+In this release every counter counts except 17, 18, 19 and 44, which stay
+at zero because the record key checks, NAKs and the second port are not
+built. RETRY_LIMIT counts every destination that the hardware takes DOWN,
 which only the retry limit does while NAKs are not built.
 
 Frame bytes are counted as they cross the stream port, from the destination
 MAC address to the last payload byte. A frame is counted as sent when the MAC
 takes its last beat, and as accepted when it passes the receive checks
 (RX_FRAMES), before the PSN window or any later step decides what to do with
-it. RX_FRAMES equals RX_REQ + RX_RESP + RX_ACK, and RETRANSMITS equals
-RETX_TIMEOUT + RETX_SACK. WQE_ERRORS equals the sum of counters 32 to 40. In the large build every
-counter counts the events of both ports, so it can rise by two in a cycle.
+it. TX_THROTTLE and RX_THROTTLE count frames of every type. RX_FRAMES equals
+RX_REQ + RX_RESP + RX_ACK, and WQE_ERRORS equals the sum of counters 32 to
+40. RX_BAD_ACK equals RX_ACK_UNSENT + RX_ACK_RETIRED plus the frames counted
+for a SACK bit at or above the sent PSN.
+
+RETX_TIMEOUT and RETX_SACK count a frame when the reliability engine hands
+it on to be sent again, and RETRANSMITS counts it when the MAC takes its
+first beat. Their sum therefore leads RETRANSMITS while such a frame waits,
+and it stays above RETRANSMITS when the destination leaves UP before the
+frame is sent, because the frame is then dropped. While the engine is idle
+and no destination has left UP, RETRANSMITS equals RETX_TIMEOUT + RETX_SACK.
+In the large build every counter counts the events of both ports, so it can
+rise by two in a cycle.
 
 Interrupt
 ~~~~~~~~~
