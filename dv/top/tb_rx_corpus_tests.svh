@@ -198,6 +198,7 @@ task automatic test_rx_corpus();
     if (net.verbose)
       $display("[%0t] rx_corpus: inject %s (%0d bytes)", $time, corpus_name[i], f.b.size());
     net.inject(0, f);
+    if (corpus_counter[i] != CNT_RX_FRAMES) note_rejected(0, f);
     if (corpus_counter[i] == CNT_RX_FRAMES && f.b[42] == 8'h11) begin
       next_psn = (next_psn + 1) & 24'hFF_FFFF;
       valid_requests++;

@@ -12,6 +12,21 @@ longint unsigned base_rx_bytes[NODES][4];
 int base_rx_throttled[NODES];
 int base_peer_downs[NODES];
 bit frame_counters_clean[NODES] = '{default: 1};
+
+// Frames a test delivers knowing that the receive checks drop them
+bit rx_rejects_known[NODES];
+int rx_rejected_typed[NODES][4];
+longint unsigned rx_rejected_bytes[NODES][4];
+int rx_rejected_throttled[NODES];
+
+function automatic void note_rejected(int node, frame f);
+  int rx_type = f.frame_type();
+  rx_rejects_known[node] = 1;
+  if (f.b.size() < 64 || rx_type < FT_REQ || rx_type > FT_ACK) return;
+  rx_rejected_typed[node][rx_type]++;
+  rx_rejected_bytes[node][rx_type] += f.b.size();
+  if (f.b[43] & 1) rx_rejected_throttled[node]++;
+endfunction
 int base_wqe_errors[NODES];
 int wqe_errors[NODES];
 
@@ -153,6 +168,12 @@ task automatic clear_all_counters();
     base_tx_throttled[n] = net.tx_throttled[n];
     base_rx_throttled[n] = net.rx_throttled[n];
     base_peer_downs[n] = net.peer_downs[n];
+    rx_rejects_known[n] = 0;
+    rx_rejected_throttled[n] = 0;
+    for (int t = 0; t < 4; t++) begin
+      rx_rejected_typed[n][t] = 0;
+      rx_rejected_bytes[n][t] = 0;
+    end
     base_rx[n] = net.rx_delivered[n];
     base_wqe_errors[n] = count_wqe_errors(n);
     net.retx_counted[n] = net.retx_frames[n];
@@ -195,8 +216,8 @@ task automatic check_counters(string label);
       check(values[c] == expected[c], $sformatf(
             "%s: node %0d counter %0d is %0d, expected %0d", label, n, c, values[c], expected[c]));
     $display("[%0t] %s: node %0d counters %p", $time, label, n, values);
-    check_frame_counters(label, n, values, receive_drops == 0 &&
-                         counter_expect[n][CNT_RX_FRAMES] == -2);
+    check_frame_counters(label, n, values, rx_rejects_known[n] ||
+                         (receive_drops == 0 && counter_expect[n][CNT_RX_FRAMES] == -2));
   end
   clear_all_counters();
 endtask
@@ -213,7 +234,8 @@ function automatic void check_count(string label, int node, string name, longint
 endfunction
 
 // Check the counters from index 30 against the frames seen at the ports. The receive counts are
-// exact only when no frame was dropped by the receive checks, and bounds otherwise.
+// exact only when no frame was dropped by the receive checks or the test names every frame
+// dropped, and bounds otherwise.
 task automatic check_frame_counters(string label, int node, int values[NUM_COUNTERS],
                                     bit rx_exact);
   bit [31:0] word[NUM_COUNTER_INDEXES];
@@ -243,15 +265,18 @@ task automatic check_frame_counters(string label, int node, int values[NUM_COUNT
   // Frames accepted, by type, in bytes and with THROTTLE
   for (int t = FT_REQ; t <= FT_ACK; t++) begin
     check_count(label, node, {"RX_", names[t]}, typed[t],
-                net.rx_typed[node][t] - base_rx_typed[node][t], rx_exact);
+                net.rx_typed[node][t] - base_rx_typed[node][t] - rx_rejected_typed[node][t],
+                rx_exact);
     check_count(label, node, {"RX_", names[t], "_BYTES"}, bytes[t-FT_REQ+3],
-                net.rx_bytes[node][t] - base_rx_bytes[node][t], rx_exact);
+                net.rx_bytes[node][t] - base_rx_bytes[node][t] - rx_rejected_bytes[node][t],
+                rx_exact);
     check(bytes[t-FT_REQ+3] >= 64 * typed[t] && bytes[t-FT_REQ+3] <= MAX_FRAME * typed[t],
           $sformatf("%s: node %0d RX_%s_BYTES %0d fits %0d frames", label, node, names[t],
                     bytes[t-FT_REQ+3], typed[t]));
   end
   check_count(label, node, "RX_THROTTLE", word[CNT_RX_THROTTLE],
-              net.rx_throttled[node] - base_rx_throttled[node], rx_exact);
+              net.rx_throttled[node] - base_rx_throttled[node] - rx_rejected_throttled[node],
+              rx_exact);
 
   // Identities
   rx_sum = typed[FT_REQ] + typed[FT_RESP] + typed[FT_ACK];
