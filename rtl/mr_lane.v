@@ -1116,7 +1116,7 @@ module mr_lane #(
   end
   assign cnt_inc = cnt_lane;
 
-  // Frame bytes by type, in the order of the byte counters
+  // Route frame bytes to the byte counter of their type
   assign cnt_bytes = {
     rx_cnt_ack ? rx_cnt_bytes : 13'd0,
     rx_cnt_resp ? rx_cnt_bytes : 13'd0,
