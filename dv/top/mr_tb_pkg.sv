@@ -47,6 +47,7 @@ package mr_tb_pkg;
   localparam int REG_KEYS = 'h2000;
 
   localparam bit [31:0] ID_VALUE = 32'h4D52_0001;
+  localparam int RTO_RESET = 65536;
 
   // WQE opcodes
   localparam int OP_NOP = 0;
@@ -222,7 +223,9 @@ package mr_tb_pkg;
     int src_node;
     longint unsigned t_first;
     longint unsigned t_last;
+    bit switched;
 
+    // A copy is not marked as switched, so that a test that feeds it to a MAC is seen
     function frame copy();
       copy = new();
       copy.b = b;
@@ -726,6 +729,13 @@ package mr_tb_pkg;
     int retx_pair[MAX_NODES][NUM_PEERS];
     bit retx_same_payload;
     bit lenient[MAX_NODES][NUM_PEERS];
+
+    // First event that can make an engine send a REQ again: a frame dropped, held, duplicated
+    // or injected, a peer taken out of UP, a reset or a short RTO. Until then a REQ sent twice
+    // in one session is an error.
+    string first_fault;
+    longint unsigned first_fault_cycle;
+    int lossless_resends;
     int pending[MAX_NODES][int];
     longint unsigned cleared_at[MAX_NODES][int];
 
@@ -793,6 +803,17 @@ package mr_tb_pkg;
       put32(pcap_fd[node], f.b.size());
       put32(pcap_fd[node], f.b.size());
       foreach (f.b[i]) $fwrite(pcap_fd[node], "%c", f.b[i]);
+    endfunction
+
+    function void note_fault(string what);
+      if (first_fault != "") return;
+      first_fault = what;
+      first_fault_cycle = cycle;
+      $display("[%0d] %s, so REQ frames may be sent again from here on", cycle, what);
+    endfunction
+
+    function bit lossless();
+      return first_fault == "";
     endfunction
 
     function int node_of_mac(bit [47:0] mac);
@@ -900,17 +921,24 @@ package mr_tb_pkg;
         captured.push_back(f.copy());
         capture_mask[node] &= ~(1 << f.frame_type());
       end
-      if (faults.select(node, dst, f, cycle)) return;
+      if (faults.select(node, dst, f, cycle)) begin
+        note_fault($sformatf("switch rule takes a frame from node %0d to node %0d", node, dst));
+        return;
+      end
       if (hold_pair[node][dst]) begin
+        note_fault($sformatf("switch holds frames from node %0d to node %0d", node, dst));
         held.push_back(f);
         return;
       end
       if (faults.active(node, dst)) begin
+        note_fault($sformatf("switch faults between node %0d and node %0d", node, dst));
         faults.accept(node, dst, f, cycle);
         return;
       end
+      f.switched = 1;
       rx_queue[dst].push_back(f);
       if (duplicate_mask[node] & (1 << f.frame_type())) begin
+        note_fault($sformatf("switch duplicates a frame from node %0d", node));
         rx_queue[dst].push_back(f.copy());
         duplicates_made[node]++;
       end
@@ -1179,6 +1207,12 @@ package mr_tb_pkg;
       retx_pair[node][dst]++;
       resent[node][dst]++;
       if (verbose) $display("[%0d] %s", cycle, tag);
+      if (lossless()) begin
+        lossless_resends++;
+        check(0, $sformatf(
+              "%s at cycle %0d, first sent at cycle %0d, with no frame lost and no short RTO",
+              tag, f.t_first, first.t_first));
+      end
       for (int r = 0; r < first.b[62] && same && offset + 16 <= f.b.size(); r++) begin
         int op = first.b[offset] >> 4;
         int rlen = (first.field(offset, 2) & 12'hFFF) + 1;

@@ -106,6 +106,8 @@ module tb_mac #(
         rx_tvalid <= 0;
         if (rx_frame == null && net.rx_queue[NODE].size() > 0 && rx_credit > 0 && !mac_rx_gate[NODE]) begin
           rx_frame  = net.rx_queue[NODE].pop_front();
+          if (!rx_frame.switched)
+            net.note_fault($sformatf("a frame is fed to node %0d past the switch", NODE));
           rx_offset = 0;
           rx_credit -= (rx_frame.b.size() + OVERHEAD) * 1000;
         end

@@ -167,15 +167,19 @@ module tb_node_chk #(
   int          rx_source;
   int          rx_epoch;
   int          rx_psn;
+  bit          ran;
 
   always @(posedge clk) begin
     if (rst) begin
+      if (ran) net.note_fault($sformatf("node %0d is reset", NODE));
       sessions.node_reset(NODE);
       write_addr_seen = 0;
       write_data_seen = 0;
       tx_in_frame = 0;
       rx_in_frame = 0;
     end else begin
+      ran = checking;
+
       // Catch STATE writes of the peer table
       if (axil_awvalid && axil_awready) begin
         write_addr = axil_awaddr;
@@ -190,6 +194,12 @@ module tb_node_chk #(
             write_addr[3:0] == 0)
           sessions.state_written(NODE, (write_addr - REG_PEERS) >> 4, write_data[1:0],
                                  write_data[15:8]);
+        if (write_addr >= REG_PEERS && write_addr < REG_PEERS + 16 * NUM_PEERS &&
+            write_addr[3:0] == 0 && write_data[1:0] != PEER_UP)
+          net.note_fault($sformatf("node %0d takes peer %0d out of UP", NODE,
+                                   (write_addr - REG_PEERS) >> 4));
+        if (write_addr == REG_RTO && write_data[23:0] < RTO_RESET)
+          net.note_fault($sformatf("node %0d RTO set to %0d", NODE, write_data[23:0]));
         write_addr_seen = 0;
         write_data_seen = 0;
       end

@@ -555,6 +555,16 @@ module tb_self;
       if (k < sent.size()) check(received[k].b == sent[k].b, $sformatf("frame %0d intact", k));
     check(net.tx_frames[0][FT_REQ] == sent.size(), "the wire monitor saw every REQ");
 
+    // A REQ sent again while nothing was lost is flagged
+    expect_failures   = 1;
+    failures_provoked = 0;
+    send_frame(sent[5]);
+    repeat (2) @(posedge clk);
+    expect_failures = 0;
+    check(failures_provoked == 1 && net.lossless_resends == 1, $sformatf(
+          "a REQ sent twice with nothing lost is flagged (%0d)", failures_provoked));
+    repeat (200) @(posedge clk);
+
     // Duplicate option
     received.delete();
     net.duplicate_mask[0] = 1 << FT_ACK;

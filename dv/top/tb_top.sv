@@ -269,6 +269,22 @@ module tb_top;
     end
   endtask
 
+  // Check that a run with nothing lost sent no REQ twice and counted no retransmission
+  task automatic check_lossless();
+    if (!net.lossless()) begin
+      $display("[%0t] REQ frames sent again are allowed from cycle %0d: %s", $time,
+               net.first_fault_cycle, net.first_fault);
+      return;
+    end
+    for (int n = 0; n < NODES; n++) begin
+      bit [31:0] value;
+      hosts[n].read_reg(REG_COUNTERS + 4 * CNT_RETRANSMITS, value);
+      check(value == 0, $sformatf("node %0d RETRANSMITS is %0d with nothing lost", n, value));
+    end
+    $display("[%0t] nothing lost: %0d REQ frames sent twice in one session", $time,
+             net.lossless_resends);
+  endtask
+
   // Watchdog
   initial begin
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 600000;
@@ -319,6 +335,7 @@ module tb_top;
     run_test(test);
 
     for (int n = 0; n < NODES; n++) if (hosts[n].cq_running) hosts[n].stop_service();
+    check_lossless();
     net.close_captures();
     if ($test$plusargs("CAPTURE_CHECK")) check_captures(capture_dir, test);
     if (net.open_psn != 0)
