@@ -335,6 +335,7 @@ package mr_tb_pkg;
     int slot;
     int occupied;
     int epoch;
+    int psn;
     int predicted;
     int allowed[$];
     bit lost;
@@ -345,6 +346,7 @@ package mr_tb_pkg;
 
     function new(int node = 0);
       this.node = node;
+      psn = -1;
       blocks = 1;
       rkey = 16'h0010;
       lkey = 16'h0020;
@@ -1145,6 +1147,7 @@ package mr_tb_pkg;
         if (w == null) begin
           check(lenient[node][dst], $sformatf("%s: record %0d has no WQE", tag, r));
         end else begin
+          w.psn = psn;
           s.records.push_back(w);
           if (epoch < 0) epoch = w.epoch;
           check(w.epoch == epoch, $sformatf("%s: records of one fence epoch", tag));

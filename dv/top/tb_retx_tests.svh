@@ -964,3 +964,123 @@ task automatic test_retx_wrap_psn();
   random_round("retx_wrap_psn traffic after the wrap", 48);
   check_counters("retx_wrap_psn traffic after the wrap");
 endtask
+
+//----------------------------------------------------------------------------
+// Out-of-order completion with nothing lost
+//----------------------------------------------------------------------------
+
+// Lines whose B responses are held, with the cycles each is held after its write data
+int ooo_hold_time[NODES][longint unsigned];
+int ooo_scanned[NODES];
+bit ooo_release_running;
+
+// Start the hold of each held line once its write data has arrived, so that the hold always
+// covers the write whatever the load
+task automatic ooo_release_holds();
+  ooo_release_running = 1;
+  while (ooo_release_running) begin
+    for (int n = 0; n < NODES; n++)
+    while (ooo_scanned[n] < mem_log[n].size()) begin
+      mem_event_t e = mem_log[n][ooo_scanned[n]];
+      ooo_scanned[n]++;
+      if (e.kind != MEM_W) continue;
+      for (int b = 0; b < e.beats; b++) begin
+        longint unsigned line = e.line + b;
+        if (ooo_hold_time[n].exists(line) && mem_hold_b_line[n].exists(line) &&
+            mem_hold_b_line[n][line] == HOLD_FOREVER)
+          mem_hold_b_line[n][line] = e.cycle + ooo_hold_time[n][line];
+      end
+    end
+    hosts[0].cycles(4);
+  end
+endtask
+
+// Last B response of every line written at a node, from the memory log
+function automatic void ooo_line_done(int node, ref longint unsigned done[longint unsigned]);
+  done.delete();
+  foreach (mem_log[node][i]) begin
+    mem_event_t e = mem_log[node][i];
+    if (e.kind != MEM_B) continue;
+    for (int b = 0; b < e.beats; b++) done[e.line+b] = e.cycle;
+  end
+endfunction
+
+// Count frames of one requester whose PUT writes all finished before those of an earlier frame
+function automatic int ooo_overtakes(int requester, int responder);
+  longint unsigned line_done[longint unsigned];
+  longint unsigned frame_done[int];
+  int count = 0;
+  ooo_line_done(responder, line_done);
+  foreach (fault_items[i]) begin
+    wqe w = fault_items[i].w;
+    longint unsigned last = 0;
+    if (w.node != requester || w.opcode != OP_PUT || w.psn < 0) continue;
+    for (longint unsigned line = w.raddr >> 6; line <= (w.raddr + w.length - 1) >> 6; line++)
+    if (line_done.exists(line) && line_done[line] > last) last = line_done[line];
+    if (!frame_done.exists(w.psn) || frame_done[w.psn] < last) frame_done[w.psn] = last;
+  end
+  foreach (frame_done[later]) begin
+    bit passed = 0;
+    foreach (frame_done[earlier]) begin
+      int distance = psn_diff(later, earlier);
+      if (distance >= 1 && distance < 256 && frame_done[earlier] > frame_done[later]) passed = 1;
+    end
+    if (passed) count++;
+  end
+  return count;
+endfunction
+
+// PUTs and GETs both ways while the B responses of some PUTs are held, so that later frames to
+// a responder finish before an earlier one. Nothing is lost, so no REQ may leave twice.
+task automatic test_ooo_complete();
+  int rounds;
+  int overtakes = 0;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 2;
+  fault_bring_up();
+  for (int n = 0; n < NODES; n++) mem_log_on[n] = 1;
+  fork
+    ooo_release_holds();
+  join_none
+  for (int r = 0; r < rounds; r++) begin
+    string label = $sformatf("ooo_complete round %0d", r);
+    int held = 0;
+    $display("[%0t] %s: long PUTs, GETs and short PUTs both ways, B responses of some PUTs held",
+             $time, label);
+    for (int n = 0; n < NODES; n++) begin
+      mem_log[n].delete();
+      ooo_scanned[n] = 0;
+      ooo_hold_time[n].delete();
+    end
+
+    // Hold the first line of one early PUT in four for 1,000 to 3,000 cycles after its data
+    post_fault_round(160, 60, 0, 0, 30);
+    foreach (fault_items[i]) begin
+      wqe w = fault_items[i].w;
+      int dest = w.dest;
+      if (w.opcode != OP_PUT || $urandom_range(3) != 0 || ooo_hold_time[dest].num() >= 24)
+        continue;
+      mem_hold_b_line[dest][w.raddr>>6] = HOLD_FOREVER;
+      ooo_hold_time[dest][w.raddr>>6] = $urandom_range(3000, 1000);
+      held++;
+    end
+    finish_episode(label, 400000);
+    check_round(label);
+    for (int n = 0; n < NODES; n++) begin
+      int passed = ooo_overtakes(n, 1 - n);
+      $display("[%0t] %s: node %0d to node %0d, %0d frames finished their writes before an earlier frame",
+               $time, label, n, 1 - n, passed);
+      overtakes += passed;
+      mem_hold_b_line[n].delete();
+    end
+    $display("[%0t] %s: %0d PUTs held, %0d REQ frames sent twice", $time, label, held,
+             net.retx_frames[0] + net.retx_frames[1]);
+  end
+  ooo_release_running = 0;
+  wait_switch_quiet();
+  check(overtakes > 0, $sformatf(
+        "ooo_complete: later frames finished their writes before earlier ones (%0d)", overtakes));
+  check(net.lossless(), "ooo_complete: nothing was lost, held or duplicated");
+  check(net.retx_frames[0] + net.retx_frames[1] == 0, $sformatf(
+        "ooo_complete: no REQ frame sent twice (%0d)", net.retx_frames[0] + net.retx_frames[1]));
+  check_fault_counters("ooo_complete", 1);
+endtask

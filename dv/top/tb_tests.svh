@@ -1096,6 +1096,7 @@ task automatic run_test(string name);
     "retx_limit": test_retx_limit();
     "retx_wrap_psn": test_retx_wrap_psn();
     "rate_loss": test_rate_loss();
+    "ooo_complete": test_ooo_complete();
     default: begin
       bit found;
       run_review_test(name, found);
