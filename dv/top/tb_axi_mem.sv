@@ -228,8 +228,8 @@ module tb_axi_mem #(
       end
 
       mem_open[NODE] = reads.size() + writes.size() + responses.size() + beats.size();
-      awready <= chance(mem_ready_pct[NODE]);
-      wready  <= chance(mem_ready_pct[NODE]);
+      awready <= chance(mem_ready_pct[NODE]) && !mem_stall_writes[NODE];
+      wready  <= chance(mem_ready_pct[NODE]) && !mem_stall_writes[NODE];
       arready <= chance(mem_ready_pct[NODE]);
     end
   end

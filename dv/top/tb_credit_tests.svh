@@ -776,10 +776,147 @@ task automatic test_atomic_put_word();
   check_counters("atomic_put_word");
 endtask
 
+// Post PUTs from one node to another in a short burst, one per frame
+task automatic credit_burst(int node, int dest, int count);
+  wqe list[$];
+  for (int i = 0; i < count; i++) list.push_back(make_put(node, dest, 64, 65536 + 64 * i, 64 * i));
+  post_all(node, list);
+endtask
+
+// Node 1 throttles node 0 with a burst of frames inside one credit period. The burst halves node
+// 0's window once, or twice if a tick falls inside it, and never collapses it. The window then
+// grows by one a period back to CREDIT_MAX.
+task automatic test_credit_throttle_burst();
+  int credit_max, period, slack, accept, hold, over, shown, burst_frames;
+  longint unsigned t_start, t_stall, t_unstall, t_first, t_last, span;
+  credit_sample samples[$];
+  longint unsigned throttles[$];
+  longint unsigned probe_from[$];
+  longint unsigned probe_to[$];
+  int seen[$];
+  int own_throttles, outside;
+  if (!$value$plusargs("CREDIT_MAX=%d", credit_max)) credit_max = 16;
+  if (!$value$plusargs("CREDIT_PERIOD=%d", period)) period = 4096;
+  if (!$value$plusargs("BURST_FRAMES=%d", burst_frames)) burst_frames = 24;
+  slack = 1024;
+  accept = 256;
+  hold = 600;
+
+  // One PUT a frame from node 0, so that the window limits the frames in flight
+  credit_bring_up(credit_max, period, 64, 0);
+  fill_all(131072);
+  review_start();
+  credit_posting = 1;
+  fork
+    credit_poster(0, 1);
+  join_none
+  t_start = net.cycle;
+  $display("[%0t] credit_throttle_burst: window %0d, period %0d, PUTs from node 0 to node 1",
+           $time, credit_max, period);
+  hosts[0].cycles(6000);
+
+  // Stall node 1's writes so that its RX buffer fills, and let it send a burst of REQs that all
+  // carry THROTTLE
+  hosts[1].write_reg(REG_RX_THROTTLE, 64);
+  t_stall = net.cycle;
+  mem_stall_writes[1] = 1;
+  $display("[%0t] credit_throttle_burst: node 1 writes stalled, RX_THROTTLE 64, %0d PUTs to node 0",
+           $time, burst_frames);
+  hosts[1].cycles(200);
+  credit_burst(1, 0, burst_frames);
+  hosts[1].cycles(500);
+  mem_stall_writes[1] = 0;
+  t_unstall = net.cycle;
+  hosts[1].write_reg(REG_RX_THROTTLE, 12288);
+  $display("[%0t] credit_throttle_burst: node 1 writes run again", $time);
+
+  // Hold the answers to node 0 for part of every period, so that the frames sent during the
+  // hold show the whole window
+  hosts[0].cycles(1500);
+  for (int k = 0; k < credit_max / 2 + 6; k++) begin
+    probe_from.push_back(net.cycle);
+    net.hold_pair[1][0] = 1;
+    hosts[0].cycles(hold);
+    probe_to.push_back(net.cycle);
+    net.release_held(1, 0);
+    hosts[0].cycles(period - hold);
+  end
+  credit_posting = 0;
+  while (credit_poster_busy) @(posedge clk);
+  finish_episode("credit_throttle_burst");
+
+  // The THROTTLE frames form one burst inside a period, and only node 1 sends them
+  credit_walk(0, 1, 0, 0, 1, samples, throttles);
+  check(throttles.size() >= 8, $sformatf(
+        "credit_throttle_burst: node 1 sent a burst of THROTTLE frames (%0d)", throttles.size()));
+  if (throttles.size() == 0) return;
+  t_first = throttles[0];
+  t_last = throttles[$];
+  span = t_last - t_first;
+  outside = 0;
+  foreach (throttles[i]) if (throttles[i] < t_stall || throttles[i] > t_unstall + 2000) outside++;
+  own_throttles = 0;
+  foreach (review_tx[0][i])
+  if (review_tx[0][i].b.size() >= 64 && review_tx[0][i].b[43] & 1) own_throttles++;
+  $display("[%0t] credit_throttle_burst: %0d THROTTLE frames from cycle %0d to %0d, %0d REQ frames",
+           $time, throttles.size(), t_first, t_last, samples.size());
+  check(span + accept < period / 2, $sformatf(
+        "credit_throttle_burst: the burst lasts %0d cycles, under half a period", span));
+  check(outside == 0, $sformatf(
+        "credit_throttle_burst: no THROTTLE frame outside the stall (%0d)", outside));
+  check(own_throttles == 0, $sformatf(
+        "credit_throttle_burst: node 0 never throttled (%0d frames)", own_throttles));
+  begin
+    int peak = credit_peak(samples, t_start, t_stall);
+    $display("[%0t] credit_throttle_burst: up to %0d frames open before the burst", $time, peak);
+    check(peak == credit_max, $sformatf(
+          "credit_throttle_burst: %0d frames open before the burst, window %0d", peak, credit_max
+          ));
+  end
+
+  // Frames formed after the burst stay within the window halved once and grown by one a period
+  over = 0;
+  shown = 0;
+  foreach (samples[i]) begin
+    int bound;
+    if (samples[i].t <= t_first + accept + slack) continue;
+    bound = credit_max / 2 + int'((samples[i].t - t_last) / period);
+    if (bound > credit_max) bound = credit_max;
+    if (samples[i].in_flight > bound) begin
+      over++;
+      if (shown++ < REPORT_LIMIT)
+        $display("credit_throttle_burst: REQ psn %0d at cycle %0d with %0d frames open, window at most %0d",
+                 samples[i].psn, samples[i].t, samples[i].in_flight, bound);
+    end
+  end
+  check(over == 0, $sformatf(
+        "credit_throttle_burst: %0d REQ frames left beyond the window halved once", over));
+
+  // Each hold shows at least a quarter of the window, a tick in the burst allowed, plus the
+  // ticks since, and the last one the whole window
+  foreach (probe_from[k]) begin
+    int ticks = int'((probe_from[k] - t_last - accept) / period);
+    int low = credit_max / 4 + (ticks > 1 ? ticks - 1 : 0);
+    int high = credit_max / 2 + int'((probe_to[k] - t_last) / period);
+    if (low > credit_max) low = credit_max;
+    if (high > credit_max) high = credit_max;
+    seen.push_back(credit_open_at(probe_to[k]));
+    $display("[%0t] credit_throttle_burst: hold %0d from cycle %0d: %0d frames open, window %0d to %0d",
+             $time, k, probe_from[k], seen[k], low, high);
+    check(seen[k] >= low && seen[k] <= high, $sformatf(
+          "credit_throttle_burst: hold %0d shows a window of %0d, expected %0d to %0d", k,
+          seen[k], low, high));
+  end
+  check(seen[$] == credit_max, $sformatf(
+        "credit_throttle_burst: the window grew back to %0d (%0d)", credit_max, seen[$]));
+  check_counters("credit_throttle_burst");
+endtask
+
 task automatic run_credit_test(string name, output bit found);
   found = 1;
   case (name)
     "credit_throttle": test_credit_throttle();
+    "credit_throttle_burst": test_credit_throttle_burst();
     "credit_max_small": test_credit_max_small();
     "stall_peer": test_stall_peer();
     "atomic_put_word": test_atomic_put_word();
