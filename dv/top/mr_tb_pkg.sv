@@ -718,6 +718,7 @@ package mr_tb_pkg;
     wqe expected_records[MAX_NODES][NUM_PEERS][$];
     sent_frame outstanding[MAX_NODES][NUM_PEERS][$];
     int unretired_gets[MAX_NODES][NUM_PEERS];
+    int peak_gets[MAX_NODES][NUM_PEERS];
     int atomics_unretired[MAX_NODES];
     sent_frame answered_atomics[MAX_NODES][NUM_PEERS][int];
     int atomic_replays[MAX_NODES];
@@ -1192,6 +1193,8 @@ package mr_tb_pkg;
 
       // Response credit and PSN window
       unretired_gets[node][dst] += s.get_records;
+      if (unretired_gets[node][dst] > peak_gets[node][dst])
+        peak_gets[node][dst] = unretired_gets[node][dst];
       check(unretired_gets[node][dst] <= RESP_CREDIT, $sformatf(
             "%s: %0d GET records unretired, credit %0d", tag, unretired_gets[node][dst], RESP_CREDIT
             ));

@@ -487,12 +487,252 @@ task automatic test_reopen_dup_resp();
   check(net.fence_violations == 0, "reopen_dup_resp: no fence violation");
 endtask
 
+//----------------------------------------------------------------------------
+// DOWN while a duplicate's RESP job waits at the responder
+//----------------------------------------------------------------------------
+
+// RADDR of every GET and atomic record of a REQ frame, in record order
+function automatic void answered_raddrs(frame f, ref longint unsigned raddrs[$]);
+  int offset = 64;
+  raddrs.delete();
+  for (int r = 0; r < f.b[62] && offset + 16 <= f.b.size(); r++) begin
+    int op = f.b[offset] >> 4;
+    int length = (f.field(offset, 2) & 12'hFFF) + 1;
+    if (op != OP_PUT) raddrs.push_back(f.field64(offset + 8));
+    offset += 16 + (op == OP_PUT ? round16(length) : (op == OP_GET ? 0 : 16));
+  end
+endfunction
+
+// Every RESP that node 1 sends to node 0 from a cycle on carries the new epoch and answers a REQ
+// of the new session that reached node 1 before it, record for record
+function automatic int reopen_job_stray(string label, int tx_from, longint unsigned up_cycle,
+                                        int new_epoch);
+  int stray = 0;
+  for (int i = tx_from; i < review_tx[1].size(); i++) begin
+    frame f = review_tx[1][i];
+    frame request = null;
+    longint unsigned sent[$];
+    longint unsigned asked[$];
+    if (f.b.size() < 64 || f.b[45] != 0 || f.t_first < up_cycle) continue;
+    if (f.b[46] != new_epoch) begin
+      stray++;
+      $display("%s: node 1 frame type %0d of epoch %0d left at cycle %0d, after the UP at %0d",
+               label, f.frame_type(), f.b[46], f.t_first, up_cycle);
+      continue;
+    end
+    if (f.frame_type() != FT_RESP) continue;
+    foreach (review_rx[1][j]) begin
+      frame a = review_rx[1][j];
+      if (a.t_last >= f.t_first) break;
+      if (is_request(a, 1) && a.b[44] == 0 && a.b[46] == new_epoch &&
+          a.field(48, 3) == f.field(48, 3))
+        request = a;
+    end
+    if (request != null) begin
+      frame_raddrs(f, sent);
+      answered_raddrs(request, asked);
+      if (sent.size() != asked.size()) request = null;
+      else foreach (sent[k]) if (sent[k] != asked[k]) request = null;
+    end
+    if (request == null) begin
+      stray++;
+      $display("%s: node 1 RESP psn %0d at cycle %0d answers no REQ of epoch %0d that reached it",
+               label, f.field(48, 3), f.t_first, new_epoch);
+    end
+  end
+  return stray;
+endfunction
+
+// Node 0's GET frames are kept by the switch and fed back to node 1 once they completed. The
+// reads of the copies are held, so their RESP jobs wait at node 1 when both ends go DOWN and ask
+// for UP. With a blocker, node 2's 4 KB GETs with held reads come first, so that node 0's jobs
+// wait in the queue behind them. Node 1 either waits for the jobs before it goes UP or drops
+// them, so no RESP of the old session leaves in the new one, and the new session can hold its
+// whole response credit of GETs.
+task automatic reopen_job_round(string label, int frames, int job_wait, int up_wait,
+                               bit opens_first, bit blocker);
+  frame_rule keep;
+  wqe list[$];
+  bit [31:0] dup_req, no_space;
+  int blocked;
+  int tx_from = review_tx[1].size();
+  int old_epoch = reopen_epoch;
+  int new_epoch = reopen_epoch + 1;
+  int state, epoch, stray, built;
+  bit posted_new = 0;
+  bit up_while_held = 0;
+  longint unsigned down_write, up_read, release_cycle;
+  longint unsigned held_lines[$];
+  $display("[%0t] %s: jobs wait %0d cycles, UP polled %0d cycles with the reads held, node 0 opens %s, %s",
+           $time, label, job_wait, up_wait, opens_first ? "first" : "second",
+           blocker ? "behind node 2's GETs" : "no blocker");
+
+  // Old session: one GET a frame, each frame kept by the switch
+  keep = net.faults.add_rule(0, 1, FT_REQ, SELECT_ANY, 1, -1, SELECT_COPY);
+  for (int i = 0; i < frames; i++) begin
+    list.delete();
+    list.push_back(make_get(0, 1, 256 + 64 * i, 1024 * i, 1024 * i));
+    post_all(0, list);
+    hosts[0].cycles(300);
+  end
+  finish_episode({label, " old session"});
+  net.faults.clear_rules();
+  check(keep.kept.size() == frames, $sformatf("%s: %0d REQ frames kept (%0d)", label, frames,
+                                              keep.kept.size()));
+
+  // Hold the reads of every kept GET and feed the copies, then close node 0
+  foreach (keep.kept[i]) begin
+    longint unsigned raddrs[$];
+    answered_raddrs(keep.kept[i], raddrs);
+    foreach (raddrs[k]) begin
+      mem_hold_r_line[1][raddrs[k]>>6] = HOLD_FOREVER;
+      held_lines.push_back(raddrs[k] >> 6);
+    end
+  end
+  mem_log[1].delete();
+  mem_log_on[1] = 1;
+  hosts[1].clear_counters();
+
+  // Fill node 1's RESP builder with node 2's GETs first
+  if (blocker) begin
+    list.delete();
+    for (int i = 0; i < 6; i++) begin
+      wqe w = make_get(2, 1, 4096, 4096 * (i % 3), 4096 * i);
+      mem_hold_r_line[1][w.raddr>>6] = HOLD_FOREVER;
+      held_lines.push_back(w.raddr >> 6);
+      list.push_back(w);
+    end
+    post_all(2, list);
+    hosts[2].cycles(600);
+  end
+  foreach (keep.kept[i]) net.rx_queue[1].push_back(keep.kept[i].copy());
+  net.reanswers[0][1] = 1;
+  hosts[0].write_peer(1, PEER_DOWN, old_epoch);
+  hosts[1].cycles(job_wait);
+
+  // Both ends go DOWN and ask for UP while the jobs wait
+  down_write = net.cycle;
+  built = 0;
+  blocked = 0;
+  foreach (held_lines[i])
+  if (find_access(1, MEM_AR, held_lines[i], 0) >= 0) begin
+    if (i < frames) built++;
+    else blocked++;
+  end
+  hosts[1].write_peer(0, PEER_DOWN, old_epoch);
+  net.epoch_opening[1][0] = new_epoch;
+  net.epoch_opening[0][1] = new_epoch;
+  if (opens_first) hosts[0].write_reg(REG_PEERS + 16, PEER_UP | (new_epoch << 8));
+  hosts[1].write_reg(REG_PEERS, PEER_UP | (new_epoch << 8));
+  if (!opens_first) hosts[0].write_reg(REG_PEERS + 16, PEER_UP | (new_epoch << 8));
+  hosts[0].wait_peer(1, PEER_UP, new_epoch);
+  net.epoch_opening[0][1] = -1;
+  net.reanswers[0][1] = 0;
+
+  // Watch node 1 with the reads held. An UP now means the jobs were dropped.
+  up_read = 0;
+  while (net.cycle < down_write + up_wait) begin
+    reopen_read_state(1, 0, state, epoch);
+    if (state == PEER_UP) begin
+      up_read = net.cycle;
+      up_while_held = 1;
+      break;
+    end
+  end
+  hosts[1].read_reg(REG_COUNTERS + 4 * CNT_RX_DUP_REQ, dup_req);
+  hosts[1].read_reg(REG_COUNTERS + 4 * CNT_RX_DUP_NO_SPACE, no_space);
+  if (up_while_held) begin
+    hosts[1].wait_peer(0, PEER_UP, new_epoch);
+    clear_all_counters();
+    net.peak_gets[0][1] = 0;
+    reopen_job_post(label);
+    posted_new = 1;
+    hosts[0].cycles(up_wait / 2);
+  end
+
+  // Release the reads and wait for the UP
+  release_cycle = net.cycle;
+  foreach (held_lines[i]) mem_hold_r_line[1].delete(held_lines[i]);
+  if (!up_while_held) begin
+    while (up_read == 0 && net.cycle < release_cycle + 100000) begin
+      reopen_read_state(1, 0, state, epoch);
+      if (state == PEER_UP) up_read = net.cycle;
+    end
+    check(up_read != 0, $sformatf("%s: node 1 peer 0 reached UP (reads state %0d epoch %0d)",
+                                  label, state, epoch));
+    hosts[1].wait_peer(0, PEER_UP, new_epoch);
+  end
+  net.epoch_opening[1][0] = -1;
+  reopen_epoch = new_epoch;
+  $display(
+      "[%0t] %s: DOWN at cycle %0d with %0d of %0d copies and %0d of node 2's GETs read, UP read at %0d (%s), reads released at %0d, RX_DUP_REQ %0d RX_DUP_NO_SPACE %0d",
+      $time, label, down_write, built, frames, blocked, up_read,
+      up_while_held ? "jobs dropped" : "after the jobs", release_cycle, dup_req, no_space);
+  check(dup_req > 0 && dup_req + no_space <= frames, $sformatf(
+        "%s: node 1 took %0d of %0d copies as jobs, %0d dropped for lack of space", label,
+        dup_req, frames, no_space));
+  check(blocker ? blocked > 0 : built > 0, $sformatf(
+        "%s: node 1 was reading for %s before the DOWN (%0d, %0d)", label,
+        blocker ? "node 2's GETs" : "the copies", blocked, built));
+
+  // New session: a full response credit of GETs
+  if (!posted_new) begin
+    hosts[1].cycles(500);
+    clear_all_counters();
+    net.peak_gets[0][1] = 0;
+    reopen_job_post(label);
+  end
+  finish_episode({label, " new session"});
+  hosts[1].cycles(2000);
+  mem_log_on[1] = 0;
+  stray = reopen_job_stray(label, tx_from, up_read, new_epoch);
+  check(stray == 0, $sformatf("%s: %0d frames of node 1 after the UP are not of the new session",
+                              label, stray));
+  check(net.peak_gets[0][1] == RESP_CREDIT, $sformatf(
+        "%s: node 0 held %0d GET records open at node 1 in the new session, credit %0d", label,
+        net.peak_gets[0][1], RESP_CREDIT));
+  check_counters({label, " new session"});
+endtask
+
+// GETs from node 0 past the response credit, with node 1's reads held for a while so that the
+// whole credit is open at once
+task automatic reopen_job_post(string label);
+  wqe list[$];
+  longint unsigned hold_end = net.cycle + 3000;
+  for (int i = 0; i < RESP_CREDIT + 8; i++) begin
+    wqe w = make_get(0, 1, 64 + 16 * (i % 8), 8192 + 128 * i, 8192 + 128 * i);
+    mem_hold_r_line[1][w.raddr>>6] = hold_end;
+    list.push_back(w);
+  end
+  $display("[%0t] %s: %0d GETs of the new session, reads held until cycle %0d", $time, label,
+           list.size(), hold_end);
+  post_all(0, list);
+endtask
+
+task automatic test_reopen_dup_job();
+  int rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 4;
+  bring_up();
+  fill_all();
+  reopen_epoch = 1;
+  review_start();
+  for (int r = 0; r < rounds; r++) begin
+    int job_wait = 100 + $urandom_range(700);
+    int up_wait = 1000 + $urandom_range(3000);
+    reopen_job_round($sformatf("reopen_dup_job round %0d", r), 8, job_wait, up_wait,
+                     (r + $urandom_range(1)) % 2, NODES > 2 && r % 2 == 0);
+    mem_hold_r_line[1].delete();
+  end
+  check(net.fence_violations == 0, "reopen_dup_job: no fence violation");
+endtask
+
 task automatic run_reopen_test(string name, output bit found);
   found = 1;
   case (name)
     "reopen_sweep": test_reopen_sweep();
     "reopen_dup_resp": test_reopen_dup_resp();
     "reopen_ack_race": test_reopen_ack_race();
+    "reopen_dup_job": test_reopen_dup_job();
     default: found = 0;
   endcase
 endtask
