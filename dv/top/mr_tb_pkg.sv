@@ -47,6 +47,7 @@ package mr_tb_pkg;
   localparam int REG_KEYS = 'h2000;
 
   localparam bit [31:0] ID_VALUE = 32'h4D52_0001;
+  localparam int RTO_RESET = 65536;
 
   // WQE opcodes
   localparam int OP_NOP = 0;
@@ -250,7 +251,9 @@ package mr_tb_pkg;
     bit bad_fcs;
     longint unsigned t_first;
     longint unsigned t_last;
+    bit switched;
 
+    // A copy is not marked as switched, so that a test that feeds it to a MAC is seen
     function frame copy();
       copy = new();
       copy.b = b;
@@ -361,6 +364,7 @@ package mr_tb_pkg;
     int slot;
     int occupied;
     int epoch;
+    int psn;
     int predicted;
     int allowed[$];
     bit lost;
@@ -371,6 +375,7 @@ package mr_tb_pkg;
 
     function new(int node = 0);
       this.node = node;
+      psn = -1;
       blocks = 1;
       rkey = 16'h0010;
       lkey = LOCAL_KEY;
@@ -770,6 +775,7 @@ package mr_tb_pkg;
     wqe expected_records[MAX_NODES][NUM_PEERS][$];
     sent_frame outstanding[MAX_NODES][NUM_PEERS][$];
     int unretired_gets[MAX_NODES][NUM_PEERS];
+    int peak_gets[MAX_NODES][NUM_PEERS];
     int atomics_unretired[MAX_NODES];
     sent_frame answered_atomics[MAX_NODES][NUM_PEERS][int];
     int atomic_replays[MAX_NODES];
@@ -783,6 +789,13 @@ package mr_tb_pkg;
     int retx_pair[MAX_NODES][NUM_PEERS];
     bit retx_same_payload;
     bit lenient[MAX_NODES][NUM_PEERS];
+
+    // First event that can make an engine send a REQ again: a frame dropped, held, duplicated
+    // or injected, a peer taken out of UP, a reset or a short RTO. Until then a REQ sent twice
+    // in one session is an error.
+    string first_fault;
+    longint unsigned first_fault_cycle;
+    int lossless_resends;
     int pending[MAX_NODES][int];
     longint unsigned cleared_at[MAX_NODES][int];
 
@@ -856,6 +869,17 @@ package mr_tb_pkg;
       put32(pcap_fd[node], f.b.size());
       put32(pcap_fd[node], f.b.size());
       foreach (f.b[i]) $fwrite(pcap_fd[node], "%c", f.b[i]);
+    endfunction
+
+    function void note_fault(string what);
+      if (first_fault != "") return;
+      first_fault = what;
+      first_fault_cycle = cycle;
+      $display("[%0d] %s, so REQ frames may be sent again from here on", cycle, what);
+    endfunction
+
+    function bit lossless();
+      return first_fault == "";
     endfunction
 
     function int node_of_mac(bit [47:0] mac);
@@ -979,17 +1003,24 @@ package mr_tb_pkg;
         captured.push_back(f.copy());
         capture_mask[node] &= ~(1 << f.frame_type());
       end
-      if (faults.select(node, dst, f, cycle)) return;
+      if (faults.select(node, dst, f, cycle)) begin
+        note_fault($sformatf("switch rule takes a frame from node %0d to node %0d", node, dst));
+        return;
+      end
       if (hold_pair[node][dst]) begin
+        note_fault($sformatf("switch holds frames from node %0d to node %0d", node, dst));
         held.push_back(f);
         return;
       end
       if (faults.active(node, dst)) begin
+        note_fault($sformatf("switch faults between node %0d and node %0d", node, dst));
         faults.accept(node, dst, f, cycle);
         return;
       end
+      f.switched = 1;
       rx_queue[dst].push_back(f);
       if (duplicate_mask[node] & (1 << f.frame_type())) begin
+        note_fault($sformatf("switch duplicates a frame from node %0d", node));
         rx_queue[dst].push_back(f.copy());
         duplicates_made[node]++;
       end
@@ -1200,6 +1231,7 @@ package mr_tb_pkg;
         if (w == null) begin
           check(lenient[node][dst], $sformatf("%s: record %0d has no WQE", tag, r));
         end else begin
+          w.psn = psn;
           s.records.push_back(w);
           if (epoch < 0) epoch = w.epoch;
           check(w.epoch == epoch, $sformatf("%s: records of one fence epoch", tag));
@@ -1244,6 +1276,8 @@ package mr_tb_pkg;
 
       // Response credit and PSN window
       unretired_gets[node][dst] += s.get_records;
+      if (unretired_gets[node][dst] > peak_gets[node][dst])
+        peak_gets[node][dst] = unretired_gets[node][dst];
       check(unretired_gets[node][dst] <= RESP_CREDIT, $sformatf(
             "%s: %0d GET records unretired, credit %0d", tag, unretired_gets[node][dst], RESP_CREDIT
             ));
@@ -1262,6 +1296,12 @@ package mr_tb_pkg;
       retx_pair[node][dst]++;
       resent[node][dst]++;
       if (verbose) $display("[%0d] %s", cycle, tag);
+      if (lossless()) begin
+        lossless_resends++;
+        check(0, $sformatf(
+              "%s at cycle %0d, first sent at cycle %0d, with no frame lost and no short RTO",
+              tag, f.t_first, first.t_first));
+      end
       for (int r = 0; r < first.b[62] && same && offset + 16 <= f.b.size(); r++) begin
         int op = first.b[offset] >> 4;
         int rlen = (first.field(offset, 2) & 12'hFFF) + 1;
@@ -1567,6 +1607,7 @@ package mr_tb_pkg;
   int mem_ready_pct[MAX_NODES];
   int mem_valid_pct[MAX_NODES];
   bit mem_hold_b[MAX_NODES];
+  bit mem_stall_writes[MAX_NODES];
   int mac_tx_ready_pct[MAX_NODES];
   int mac_rx_valid_pct[MAX_NODES];
   bit mac_rx_gate[MAX_NODES];

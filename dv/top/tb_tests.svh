@@ -1231,6 +1231,7 @@ task automatic run_test(string name);
     "retx_wrap_psn": test_retx_wrap_psn();
     "rate_loss": test_rate_loss();
     "bad_lkey": test_bad_lkey();
+    "ooo_complete": test_ooo_complete();
     default: begin
       bit found;
       run_review_test(name, found);
