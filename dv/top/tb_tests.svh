@@ -1038,6 +1038,8 @@ endtask
 
 `include "tb_reopen_tests.svh"
 
+`include "tb_reopen_held_tests.svh"
+
 `include "tb_key_tests.svh"
 `include "tb_rx_corpus_tests.svh"
 
@@ -1105,6 +1107,7 @@ task automatic run_test(string name);
       run_review_test(name, found);
       if (!found) run_credit_test(name, found);
       if (!found) run_reopen_test(name, found);
+      if (!found) run_reopen_held_test(name, found);
       if (!found) run_rx_corpus_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
