@@ -311,7 +311,7 @@ task automatic test_reopen_rx_buffered();
   for (int i = 0; i < 6; i++)
     new_puts.push_back(make_put(peer, 0, 256, 16384 + 1024 * i, 8192 + 1024 * i));
   post_all(peer, new_puts);
-  finish_episode("reopen_rx_buffered");
+  finish_episode("reopen_rx_buffered", 100000);
 
   // No old frame wrote after the UP, and node 0 acknowledged none of them in the new session
   late_writes = 0;
