@@ -33,8 +33,9 @@ endfunction
 function automatic int held_delivered(int node, int source, longint unsigned low, int bytes);
   foreach (review_rx[node][i]) begin
     frame f = review_rx[node][i];
-    if (f.b.size() >= 64 && f.frame_type() == FT_REQ && f.b[44] == source &&
-        frame_touches(f, low, low + bytes))
+    if (f.b.size() >= 64 && f.frame_type() == FT_REQ && f.b[44] == source && frame_touches(
+            f, low, low + bytes
+        ))
       return i;
   end
   return -1;
@@ -52,38 +53,65 @@ task automatic held_wait_up(int node, int peer, int epoch);
   net.epoch_opening[node][peer] = -1;
 endtask
 
+// Finish an episode as finish_episode does, leaving the requests to phantom peers out of the
+// memory model, which holds no memory for them
+task automatic held_finish(string label, int phantoms[$]);
+  wqe kept[$];
+  for (int n = 0; n < NODES; n++) hosts[n].wait_done(300000, label);
+  for (int n = 0; n < NODES; n++) hosts[n].check_idle(label);
+  foreach (hosts[0].finished[i]) begin
+    bit phantom = 0;
+    foreach (phantoms[k]) if (hosts[0].finished[i].dest == phantoms[k]) phantom = 1;
+    if (!phantom) kept.push_back(hosts[0].finished[i]);
+  end
+  hosts[0].finished = kept;
+  for (int n = 0; n < NODES; n++) hosts[n].resolve();
+  void'(model.check_memories(NODES, label));
+endtask
+
 //----------------------------------------------------------------------------
 // DOWN while a request waits behind the dispatch bound
 //----------------------------------------------------------------------------
 
-// Node 0 fills the dispatch bound with small PUTs to its other peers, which wait out a long hold
-// time, then posts a PUT to peer 1 behind them. Both ends take the pair DOWN and UP again with a
-// new epoch before the hold time ends. The waiting PUT was never answered, so it must complete
-// with PEER_DOWN (or DEST_NOT_UP) and never land at peer 1.
+// Node 0 fills the dispatch bound with small PUTs to three other peers, which wait out a long
+// hold time, then posts a PUT to peer 1 behind them. Peers that no engine plays make up the
+// three. Both ends take the pair DOWN and UP again with a new epoch before the hold time ends,
+// and node 0 then closes the phantom peers. The waiting PUT was never answered, so it must
+// complete with PEER_DOWN (or DEST_NOT_UP) and never land at peer 1.
 task automatic test_down_queued_wqe();
   int peer = 1;
   wqe list[$];
   wqe held, probe, fresh;
   byte unsigned original[];
-  int fill_peers = NODES - 2;
-  int state, epoch, frames, records, sent_before, held_frames, changed;
+  int fill_peers[$];
+  int phantoms[$];
+  int state, epoch, sent_before, held_frames, changed;
   longint unsigned held_line, probe_line, fetched, probe_fetched, down_cycle, up_cycle, landed;
   bit [31:0] errors_at_down;
-  check(NODES >= 5, "down_queued_wqe runs with at least five engines");
-  if (NODES < 5) return;
+  check(NODES >= 3, "down_queued_wqe runs with at least three engines");
+  if (NODES < 3) return;
 
   bring_up(10, 10, 4096, HELD_HOLD);
   fill_all();
   review_start();
   mem_log_on[0] = 1;
 
+  // Open the phantom peers at node 0, their frames taken by the switch
+  for (int d = 2; d < NODES && fill_peers.size() < 3; d++) fill_peers.push_back(d);
+  for (int d = NODES; fill_peers.size() < 3; d++) begin
+    fill_peers.push_back(d);
+    phantoms.push_back(d);
+    net.sink_macs.push_back(node_mac(d));
+    hosts[0].write_peer(d, PEER_UP, 1);
+  end
+
   // Fill the bound with PUTs that form no frame before the hold time ends
   for (int i = 0; i < HELD_BOUND; i++)
-    list.push_back(make_put(0, 2 + i % fill_peers, 16, 16 * (i / fill_peers), 16 * i));
+    list.push_back(make_put(0, fill_peers[i%3], 16, 16 * (i / 3), 16 * i));
 
   // Add the PUT to the peer that closes, and a WQE that fails in the decoder behind it
-  held = make_put(0, peer, 16 * $urandom_range(64, 1), 8192, 8192);
-  probe = make_put(0, NODES, 16, 0, 0);
+  held  = make_put(0, peer, 16 * $urandom_range(64, 1), 8192, 8192);
+  probe = make_put(0, fill_peers[2] + 1, 16, 0, 0);
   list.push_back(held);
   list.push_back(probe);
   original = new[held.length];
@@ -92,7 +120,7 @@ task automatic test_down_queued_wqe();
   check(probe.predicted == ST_DEST_NOT_UP, "down_queued_wqe: the probe WQE fails in the decoder");
 
   // Wait until the ring lines of both WQEs are read, and give the decoder time to see them
-  held_line = (SQ_BASE + 32 * held.slot) >> 6;
+  held_line  = (SQ_BASE + 32 * held.slot) >> 6;
   probe_line = (SQ_BASE + 32 * probe.slot) >> 6;
   do begin
     hosts[0].cycles(16);
@@ -102,14 +130,12 @@ task automatic test_down_queued_wqe();
   hosts[0].cycles(400 + $urandom_range(1500));
   hosts[0].read_reg(REG_COUNTERS + 4 * CNT_WQE_ERRORS, errors_at_down);
   sent_before = 0;
-  for (int d = 1; d < NODES; d++) begin
-    count_requests(0, d, 0, frames, records);
-    sent_before += frames;
-  end
+  foreach (review_tx[0][i])
+    if (review_tx[0][i].b.size() >= 64 && review_tx[0][i].frame_type() == FT_REQ) sent_before++;
   $display(
       "[%0t] down_queued_wqe: %0d PUTs to %0d peers and the PUT to peer %0d posted at cycle %0d, its ring line read at cycle %0d, the probe's at %0d, WQE_ERRORS %0d, %0d REQ frames sent so far",
-      $time, HELD_BOUND, fill_peers, peer, held.t_post, fetched, probe_fetched, errors_at_down,
-      sent_before);
+      $time, HELD_BOUND, fill_peers.size(), peer, held.t_post, fetched, probe_fetched,
+      errors_at_down, sent_before);
   check(fetched != 0 && probe_fetched != 0,
         "down_queued_wqe: node 0 read the ring lines of the held PUT and the probe");
   check(errors_at_down == 1,
@@ -135,37 +161,56 @@ task automatic test_down_queued_wqe();
   $display("[%0t] down_queued_wqe: DOWN written at cycle %0d, UP with epoch 2 read at cycle %0d",
            $time, down_cycle, up_cycle);
 
+  // Close the phantom peers, whose requests were never formed
+  foreach (hosts[0].posted[i]) begin
+    wqe w = hosts[0].posted[i];
+    foreach (phantoms[k])
+    if (w.dest == phantoms[k] && w.sends()) begin
+      w.allowed.delete();
+      w.allowed.push_back(ST_PEER_DOWN);
+    end
+  end
+  foreach (phantoms[i]) hosts[0].write_peer(phantoms[i], PEER_DOWN, 1);
+
   // A request of the new session, with the hold time back to normal
   hosts[0].write_reg(REG_HOLD, 64);
   fresh = make_put(0, peer, 256, 12288, 12288);
   list.delete();
   list.push_back(fresh);
   post_all(0, list);
-  finish_episode("down_queued_wqe");
+  held_finish("down_queued_wqe", phantoms);
 
   // The held PUT completed without executing, and never left in a frame
   landed = held_last_write(peer, held.raddr, held.length);
   held_frames = 0;
   foreach (review_tx[0][i])
-  if (is_request(review_tx[0][i], peer) &&
-      frame_touches(review_tx[0][i], held.raddr, held.raddr + held.length))
-    held_frames++;
+    if (is_request(
+            review_tx[0][i], peer
+        ) && frame_touches(
+            review_tx[0][i], held.raddr, held.raddr + held.length
+        ))
+      held_frames++;
   $display(
       "[%0t] down_queued_wqe: held PUT status %h at cycle %0d, %0d frames carried it, last written at peer %0d cycle %0d",
       $time, held.status_seen, held.t_cqe, held_frames, peer, landed);
   check(held.status_seen != ST_OK, $sformatf(
         "down_queued_wqe: the PUT held behind the bound at the DOWN completes with status %h, not OK",
-        held.status_seen));
+        held.status_seen
+        ));
   check(held_frames == 0, $sformatf(
         "down_queued_wqe: %0d REQ frames carried the PUT held at the DOWN", held_frames));
-  check(landed == 0, $sformatf(
-        "down_queued_wqe: peer %0d memory at the held PUT's RADDR written at cycle %0d", peer,
-        landed));
+  check(
+      landed == 0, $sformatf(
+      "down_queued_wqe: peer %0d memory at the held PUT's RADDR written at cycle %0d", peer, landed
+      ));
   changed = 0;
   foreach (original[i]) if (memories[peer].read_byte(held.raddr + i) != original[i]) changed++;
   check(changed == 0, $sformatf(
-        "down_queued_wqe: %0d of the held PUT's %0d bytes changed at peer %0d", changed,
-        held.length, peer));
+        "down_queued_wqe: %0d of the held PUT's %0d bytes changed at peer %0d",
+        changed,
+        held.length,
+        peer
+        ));
   check(fresh.status_seen == ST_OK, "down_queued_wqe: the new session's PUT completes OK");
   reopen_loose_counters();
   check_counters("down_queued_wqe");
@@ -183,7 +228,9 @@ task automatic held_send_one(int node, wqe w, int limit, output bit delivered);
   int waited = 0;
   list.push_back(w);
   post_all(node, list);
-  while (held_delivered(0, node, w.raddr, w.length) < 0 && waited < limit) begin
+  while (held_delivered(
+      0, node, w.raddr, w.length
+  ) < 0 && waited < limit) begin
     hosts[0].cycles(8);
     waited += 8;
   end
@@ -194,8 +241,11 @@ endtask
 function automatic int held_unwritten(wqe list[$]);
   int count = 0;
   foreach (list[i])
-  if (held_delivered(0, list[i].node, list[i].raddr, list[i].length) >= 0 &&
-      lines_written(0, list[i].raddr, list[i].raddr + list[i].length) == 0)
+  if (held_delivered(
+          0, list[i].node, list[i].raddr, list[i].length
+      ) >= 0 && lines_written(
+          0, list[i].raddr, list[i].raddr + list[i].length
+      ) == 0)
     count++;
   return count;
 endfunction
@@ -246,7 +296,8 @@ task automatic test_reopen_rx_buffered();
   end
   check(stuck, $sformatf(
         "reopen_rx_buffered: the responder stops taking frames within %0d frames with B held",
-        HELD_FILL_FRAMES));
+        HELD_FILL_FRAMES
+        ));
   for (int i = 0; i < ahead; i++) begin
     held_send_one(filler, make_put(filler, 0, 1024, 1024 * fill_frames, 0), 5000, delivered);
     fill_frames++;
@@ -289,7 +340,7 @@ task automatic test_reopen_rx_buffered();
   held_request_up(peer, 0, 2);
   held_request_up(0, peer, 2);
   last_down = down_cycle;
-  up_cycle = 0;
+  up_cycle  = 0;
   while (up_cycle == 0 && net.cycle < down_cycle + 4000) held_poll_up(peer, last_down, up_cycle);
   up_while_held = (up_cycle != 0);
   buffered_release = held_unwritten(old_puts);
@@ -323,14 +374,17 @@ task automatic test_reopen_rx_buffered();
   end
   check(late_writes == 0, $sformatf(
         "reopen_rx_buffered: %0d old PUTs of node %0d written at node 0 after the UP read at cycle %0d",
-        late_writes, peer, up_cycle));
+        late_writes,
+        peer,
+        up_cycle
+        ));
   early = reopen_check_first("reopen_rx_buffered", 0, peer, 2, tx_from, rx_from);
   $display("[%0t] reopen_rx_buffered: %0d frames of epoch 2 from node 0 before the first new REQ",
            $time, early);
   foreach (new_puts[i])
-  check(new_puts[i].status_seen == ST_OK &&
-            held_last_write(0, new_puts[i].raddr, new_puts[i].length) >= up_cycle, $sformatf(
-        "reopen_rx_buffered: new PUT %0d completes OK and is written at node 0 after the UP", i));
+    check(new_puts[i].status_seen == ST_OK && held_last_write(
+          0, new_puts[i].raddr, new_puts[i].length) >= up_cycle, $sformatf(
+          "reopen_rx_buffered: new PUT %0d completes OK and is written at node 0 after the UP", i));
   reopen_loose_counters();
   check_counters("reopen_rx_buffered");
   check(net.fence_violations == 0, "reopen_rx_buffered: no fence violation");
