@@ -4,6 +4,7 @@ MR_ROOT := $(abspath .)
 export MR_ROOT
 BUILD ?= $(MR_ROOT)/build
 JOBS ?= $(shell nproc)
+TEST_LIST ?= dv/tests.list
 
 SMALL_F := rtl/mr_small.f
 SMALL_TOP := mr_engine_small
@@ -19,46 +20,93 @@ include dv/coverage/coverage.mk
 
 all: check
 
-# The test command. Its parts run side by side and share CHECK_JOBS job slots
-# through make's job server: each part holds one slot, and its builds, tests
-# and proofs take further slots as they come free. Every part runs to its end,
-# so one failure does not hide another. Coverage holds the longest builds and
-# tests, so it starts first, and the simulator tests and mutants take at most
-# half the slots, which leaves room for its builds.
-CHECK_PARTS := coverage test mutants lint elab formal
+# The test command. Every test, coverage build and run, mutant row and proof
+# is a make target of its own, so that make's job server alone shares the
+# CHECK_JOBS slots among them, and make -k runs every part to its end. Each
+# part ends in a report target, which fails if any of its jobs failed or left
+# no result. The coverage builds of the engine benches start first, because
+# they are the longest jobs. The parts' wall and processor times are printed
+# at the end.
 CHECK_JOBS ?= $(shell nproc)
+CHECK_TIMES := $(BUILD)/times
+TIMED = python3 $(MR_ROOT)/dv/timed.py record $(CHECK_TIMES)
+CHECK_PARTS := coverage-engine-builds formal coverage-all test-all mutants-all lint elab
 check:
-	@$(MAKE) --no-print-directory -k -j$(CHECK_JOBS) $(CHECK_PARTS) \
-	  JOBS=$$(( ($(CHECK_JOBS) + 1) / 2 )) COV_JOBS=$(CHECK_JOBS)
+	@rm -rf $(CHECK_TIMES)
+	@$(MAKE) --no-print-directory test-prepare coverage-prepare mutants-prepare
+	@$(TIMED) total $(MAKE) --no-print-directory -k -j$(CHECK_JOBS) $(CHECK_PARTS) \
+	  CHECK_PREPARED=1; status=$$?; \
+	python3 dv/timed.py report $(CHECK_TIMES) total; \
+	if [ $$status -eq 0 ]; then echo "check: passed"; else echo "check: FAILED"; fi; \
+	exit $$status
 
 # Lint: Verilator -Wall and slang on each shipped build
 lint:
 	@echo "lint: verilator -Wall on $(SMALL_TOP)"
-	verilator --lint-only -Wall rtl/mr_lint.vlt -f $(SMALL_F) --top-module $(SMALL_TOP)
+	$(TIMED) lint verilator --lint-only -Wall rtl/mr_lint.vlt -f $(SMALL_F) --top-module $(SMALL_TOP)
 	@echo "lint: slang on $(SMALL_TOP)"
-	slang --top $(SMALL_TOP) -f $(SMALL_F) --error-limit 50
+	$(TIMED) lint slang --top $(SMALL_TOP) -f $(SMALL_F) --error-limit 50
 	@echo "lint: passed"
 
-# Self-checking unit and top-level tests listed in dv/tests.list
+# Self-checking unit and top-level tests listed in dv/tests.list, one make
+# target each, the tests with the most engines first
+TEST_NAMES := $(shell awk '!/^[[:space:]]*(\#|$$)/ { \
+  weight = ($$1 ~ /^top_/) ? 2 : 0; \
+  for (i = 6; i <= NF; i++) if ($$i ~ /^-GNODES=/) weight = substr($$i, 9) + 0; \
+  print weight "\t" $$1 }' $(TEST_LIST) | sort -s -t "$$(printf '\t')" -k1,1nr | cut -f2)
+TEST_RUNS := $(addprefix test-run-,$(TEST_NAMES))
+TEST_ENV = SIM_RUN='$(SIM_RUN)' SIM_RANDINIT='$(SIM_RANDINIT)' SIM_CACHE='$(SIM_CACHE)' \
+  BUILD_DIR=$(BUILD)/test
+
+.PHONY: test-prepare test-all $(TEST_RUNS)
+
 test:
-	@mkdir -p $(BUILD)/test
-	SIM_RUN='$(SIM_RUN)' SIM_RANDINIT='$(SIM_RANDINIT)' SIM_CACHE='$(SIM_CACHE)' \
-	  BUILD_DIR=$(BUILD)/test JOBS=$(JOBS) bash dv/run_tests.sh dv/tests.list
-	@echo "test: decoding every captured TX frame"
-	find $(BUILD)/test -name '*.pcap' ! -name '*_bad_*' | sort | xargs sh dv/pcap_check.sh
+	@$(MAKE) --no-print-directory test-prepare
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-all CHECK_PREPARED=1
+
+test-prepare:
+	@$(TEST_ENV) bash dv/run_tests.sh $(TEST_LIST) --prepare
+
+$(TEST_RUNS): test-run-%: $(if $(CHECK_PREPARED),,test-prepare)
+	@$(TEST_ENV) $(TIMED) test bash dv/run_tests.sh $(TEST_LIST) --one $*
+
+test-all: $(TEST_RUNS)
+	@status=0; \
+	$(TEST_ENV) $(TIMED) test bash dv/run_tests.sh $(TEST_LIST) --report || status=1; \
+	echo "test: decoding every captured TX frame"; \
+	find $(BUILD)/test -name '*.pcap' ! -name '*_bad_*' | sort | \
+	  $(TIMED) test xargs sh dv/pcap_check.sh || status=1; \
+	exit $$status
 
 # Elaboration: no latch, loop, undriven or multiply driven net
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(ELAB_CHECK) --top $(SMALL_TOP) -f $(SMALL_F) > $(BUILD)/elab/$(SMALL_TOP).log 2>&1 || \
+	$(TIMED) elab $(ELAB_CHECK) --top $(SMALL_TOP) -f $(SMALL_F) > $(BUILD)/elab/$(SMALL_TOP).log 2>&1 || \
 	  { tail -40 $(BUILD)/elab/$(SMALL_TOP).log; exit 1; }
 	@echo "elab: $(SMALL_TOP) passed"
 
-# Deliberate test bugs, one test each; MUTANT_UNITS limits the run
+# Deliberate test bugs, one test each and one make target a row, the rows
+# with an equivalence proof first; MUTANT_UNITS limits the run
 MUTANT_UNITS ?=
+MUTANT_IDS_RUN := $(shell python3 dv/mutants/mutants.py order '$(MUTANT_UNITS)')
+MUTANT_RUNS := $(addprefix mutant-,$(MUTANT_IDS_RUN))
+
+.PHONY: mutants-prepare mutants-all $(MUTANT_RUNS)
+
 mutants:
-	@mkdir -p $(BUILD)/mutants
-	python3 dv/mutants/mutants.py run '$(SIM_RUN)' '$(SIM_ELAB)' dv/tests.list '$(MUTANT_UNITS)'
+	@$(MAKE) --no-print-directory mutants-prepare
+	@$(MAKE) --no-print-directory -k -j$(JOBS) mutants-all CHECK_PREPARED=1
+
+mutants-prepare:
+	@MUTANT_BUILD=$(BUILD)/mutants python3 dv/mutants/mutants.py prepare
+
+# A surviving row's proof runs in the same target, and the partitions of the
+# proof take further slots from make's job server
+$(MUTANT_RUNS): mutant-%: $(if $(CHECK_PREPARED),,mutants-prepare)
+	+@MUTANT_BUILD=$(BUILD)/mutants $(TIMED) mutants python3 dv/mutants/mutants.py one $* '$(SIM_RUN)' '$(SIM_ELAB)' $(TEST_LIST)
+
+mutants-all: $(MUTANT_RUNS)
+	@MUTANT_BUILD=$(BUILD)/mutants $(TIMED) mutants python3 dv/mutants/mutants.py report '$(MUTANT_UNITS)'
 
 # Equivalence proofs of surviving mutants alone; MUTANT_IDS limits the run
 MUTANT_IDS ?=

@@ -1,24 +1,24 @@
 #!/bin/bash
-# Run the tests of a list file in parallel and report the totals
+# Run the tests of a list file
 #
 # List lines: NAME FILELIST TOP SEED FLAGS [PLUSARGS...]
 # FLAGS is "-" or a comma list of: xfail (known to fail, reported only),
 # randinit=MODULE (random initial state in MODULE).
 #
-# JOBS caps the tests that run at once. Under make -j the tests also take
-# their slots from make's job server, so that the parts of make check share
-# the processors. SIM_CACHE holds the simulator's cache option with @DIR@ for
-# its folder: the tests of one bench configuration then share one build.
+# With the list alone, JOBS tests run at once and the totals follow. make
+# check calls the three steps one by one instead, with one make target a test:
+#   run_tests.sh LIST --prepare     empty the caches and the old results
+#   run_tests.sh LIST --one NAME    run one test
+#   run_tests.sh LIST --report      print the totals, fail on any failure
+# SIM_CACHE holds the simulator's cache option with @DIR@ for its folder: the
+# tests of one bench configuration then share one build.
 set -u
 list="$1"
+mode="${2:-all}"
 build="${BUILD_DIR:-build/test}"
 jobs="${JOBS:-2}"
 cache_option="${SIM_CACHE:-}"
 mkdir -p "$build"
-
-# Start every run with empty caches, so that no build of older sources is used
-rm -rf "$build/cache"
-mkdir -p "$build/cache"
 
 run_one() {
   name="$1"; flist="$2"; top="$3"; seed="$4"; flags="$5"; shift 5
@@ -43,7 +43,7 @@ run_one() {
   mkdir -p "$build/$name.cap"
   start=$(date +%s)
   # shellcheck disable=SC2086
-  eval "$SIM_RUN $extra -f $flist --top $top --seed $seed +CAPTURE_DIR=$build/$name.cap $*" > "$log" 2>&1 9>&-
+  eval "$SIM_RUN $extra -f $flist --top $top --seed $seed +CAPTURE_DIR=$build/$name.cap $*" > "$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log"; then
     verdict=pass
@@ -55,62 +55,69 @@ run_one() {
   echo "test: $name $verdict (exit $rc) in $(($(date +%s) - start)) s"
 }
 
-# Find make's job server (GNU make 4.4 passes a named pipe)
-server=""
-for word in ${MAKEFLAGS:-}; do
-  case "$word" in --jobserver-auth=fifo:*) server="${word#--jobserver-auth=fifo:}" ;; esac
-done
-if [ -n "$server" ] && [ -p "$server" ]; then
-  exec 9<>"$server"
-  echo "test: slots from make's job server, at most $jobs at once"
-else
-  server=""
-fi
+# Start every run with empty caches, so that no build of older sources is used
+prepare() {
+  rm -rf "$build/cache"
+  mkdir -p "$build/cache"
+  rm -f "$build"/*.result
+  grep -v '^[[:space:]]*#' "$list" | grep -v '^[[:space:]]*$' > "$build/list.txt"
+}
+
+report() {
+  passed=$(grep -l '^pass ' "$build"/*.result 2>/dev/null | wc -l)
+  failed=$(grep -l '^fail ' "$build"/*.result 2>/dev/null | wc -l)
+  xfailed=$(grep -l '^xfail ' "$build"/*.result 2>/dev/null | wc -l)
+  xpassed=$(grep -l '^xpass ' "$build"/*.result 2>/dev/null | wc -l)
+  expected=$(wc -l < "$build/list.txt")
+  ran=$(ls "$build"/*.result 2>/dev/null | wc -l)
+  for f in "$build"/*.result; do
+    [ -e "$f" ] || continue
+    case "$(cut -d' ' -f1 "$f")" in fail) echo "FAILED: $(cut -d' ' -f2 "$f") (log $build/$(cut -d' ' -f2 "$f").log)";; esac
+  done
+  echo "known issues: $xfailed failing as listed, $xpassed now passing"
+  if [ "$ran" -ne "$expected" ]; then
+    echo "error: $expected tests listed, $ran reported"
+    failed=$((failed + expected - ran))
+  fi
+  echo "$passed passed, $failed failed"
+  [ "$failed" -eq 0 ] && [ "$expected" -gt 0 ]
+}
+
+case "$mode" in
+  --prepare)
+    prepare
+    exit 0
+    ;;
+  --one)
+    line=$(awk -v name="$3" '$1 == name' "$build/list.txt")
+    if [ -z "$line" ]; then
+      echo "test: $3 is not in $list"
+      echo "fail $3" > "$build/$3.result"
+      exit 0
+    fi
+    # shellcheck disable=SC2086
+    run_one $line
+    exit 0
+    ;;
+  --report)
+    report
+    exit
+    ;;
+esac
 
 # Longest first: the more engines a top-level test has, the earlier it starts
-rm -f "$build"/*.result
-grep -v '^[[:space:]]*#' "$list" | grep -v '^[[:space:]]*$' > "$build/list.txt"
+prepare
 awk '{
   weight = ($1 ~ /^top_/) ? 2 : 0
   for (i = 6; i <= NF; i++) if ($i ~ /^-GNODES=/) weight = substr($i, 9) + 0
   print weight "\t" $0
 }' "$build/list.txt" | sort -s -t "$(printf '\t')" -k1,1nr | cut -f2- > "$build/order.txt"
 
-# The first test runs in the slot make gave this script, every other one
-# takes a slot from the job server and gives it back when it ends
-own_slot=""
+# JOBS tests at once
 while read -r line; do
   while [ "$(jobs -pr | wc -l)" -ge "$jobs" ]; do wait -n; done
-  # Wait for a token while the own slot is busy, and look at the own slot again now and then
-  token=""
-  while [ -n "$server" ] && [ -n "$own_slot" ] && kill -0 "$own_slot" 2>/dev/null; do
-    IFS= read -r -N 1 -t 0.5 -u 9 token && break
-    token=""
-  done
-  if [ -n "$token" ]; then
-    # shellcheck disable=SC2086
-    (run_one $line; printf '%s' "$token" >&9) &
-  else
-    # shellcheck disable=SC2086
-    (run_one $line) &
-    own_slot=$!
-  fi
+  # shellcheck disable=SC2086
+  run_one $line &
 done < "$build/order.txt"
 wait
-
-passed=$(grep -l '^pass ' "$build"/*.result 2>/dev/null | wc -l)
-failed=$(grep -l '^fail ' "$build"/*.result 2>/dev/null | wc -l)
-xfailed=$(grep -l '^xfail ' "$build"/*.result 2>/dev/null | wc -l)
-xpassed=$(grep -l '^xpass ' "$build"/*.result 2>/dev/null | wc -l)
-expected=$(wc -l < "$build/list.txt")
-ran=$(ls "$build"/*.result 2>/dev/null | wc -l)
-for f in "$build"/*.result; do
-  case "$(cut -d' ' -f1 "$f")" in fail) echo "FAILED: $(cut -d' ' -f2 "$f") (log $build/$(cut -d' ' -f2 "$f").log)";; esac
-done
-echo "known issues: $xfailed failing as listed, $xpassed now passing"
-if [ "$ran" -ne "$expected" ]; then
-  echo "error: $expected tests listed, $ran reported"
-  failed=$((failed + expected - ran))
-fi
-echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ] && [ "$expected" -gt 0 ]
+report

@@ -1,13 +1,9 @@
 #!/usr/bin/env python3
 # Line and branch coverage of the small build
-import errno
-import heapq
 import os
 import re
-import select
 import subprocess
 import sys
-import threading
 import time
 
 TARGET_LINES = 90.0
@@ -45,53 +41,10 @@ OPT_GLOBAL = "-O1"
 OPT_LARGE = "-O0"
 LARGE_FILE = 3000000
 
-BUILD_JOBS = 1
+# Compiler jobs of one build when no job server is there. Under make the compiler takes its slots
+# from make's job server.
+BUILD_JOBS = 4
 
-# Job slots. Under make -j the builds and tests take their slots from make's job server, so that
-# the parts of make check share the processors. The first job runs in the slot that make gave
-# this script, and every other one takes a token and gives it back when it ends.
-class Slots:
-    def __init__(self):
-        self.server = None
-        self.own_free = True
-        self.lock = threading.Lock()
-        for word in os.environ.get("MAKEFLAGS", "").split():
-            if word.startswith("--jobserver-auth=fifo:"):
-                try:
-                    self.server = os.open(word.split(":", 1)[1], os.O_RDWR | os.O_NONBLOCK)
-                except OSError:
-                    self.server = None
-
-    def take(self):
-        if self.server is None:
-            return None
-        while True:
-            with self.lock:
-                if self.own_free:
-                    self.own_free = False
-                    return None
-            # Wait for a token as make and the other parts do, and look at the own slot again
-            # now and then
-            select.select([self.server], [], [], 0.5)
-            try:
-                token = os.read(self.server, 1)
-                if token:
-                    return token
-            except OSError as error:
-                if error.errno != errno.EAGAIN:
-                    raise
-
-    def give(self, token):
-        if self.server is None:
-            return
-        if token is None:
-            with self.lock:
-                self.own_free = True
-        else:
-            os.write(self.server, token)
-
-
-slots = Slots()
 
 root = os.environ["MR_ROOT"]
 here = os.path.join(root, "dv", "coverage")
@@ -154,7 +107,7 @@ def call(command, log):
 
 
 # Compile the generated C++ with the optimization levels above
-def compile_model(obj, top, log):
+def compile_model(obj, key, top, log):
     lines = ["OPT_FAST = " + OPT_FAST, "OPT_SLOW = " + OPT_SLOW, "OPT_GLOBAL = " + OPT_GLOBAL]
     large = []
     for name in sorted(os.listdir(obj)):
@@ -166,10 +119,10 @@ def compile_model(obj, top, log):
             lines.append("%s.o: private VK_PCH_I_FAST =" % name[:-4])
     with open(os.path.join(obj, "optimize.mk"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    # The longest compile goes first. Under make's job server the compiler jobs take its slots,
-    # otherwise BUILD_JOBS of them run at once.
+    # Start the longest compile first. Under make the compiler jobs take their slots from make's
+    # job server, otherwise BUILD_JOBS of them run at once.
     command = ["make", "-C", obj, "-f", "V%s.mk" % top, "-f", "optimize.mk"]
-    if slots.server is None:
+    if "--jobserver-auth=" not in os.environ.get("MAKEFLAGS", ""):
         command += ["-j", str(BUILD_JOBS)]
     return call(command + large + ["default"], log)
 
@@ -196,7 +149,7 @@ def build(key, test, build_dir):
     with open(os.path.join(model_dir, "build.log"), "w") as log:
         rc, cpu = call(command, log)
         if rc == 0:
-            rc, compile_cpu = compile_model(obj, test["top"], log)
+            rc, compile_cpu = compile_model(obj, key, test["top"], log)
             cpu += compile_cpu
     binary = os.path.join(obj, "sim")
     ok = rc == 0 and os.path.exists(binary)
@@ -291,85 +244,110 @@ def cover_points(path):
     return points
 
 
-def main():
-    list_path, build_dir = sys.argv[1], os.path.abspath(sys.argv[2])
-    jobs = int(os.environ.get("COV_JOBS", "2"))
-    global BUILD_JOBS
-    BUILD_JOBS = int(os.environ.get("COV_BUILD_JOBS", "1"))
-    timeout = int(os.environ.get("COV_TIMEOUT", "1200"))
-    for sub in ("models", "data", "logs", "capture"):
-        os.makedirs(os.path.join(build_dir, sub), exist_ok=True)
-    start = time.time()
+# Tests of the list that the coverage run leaves out, each with its reason
+def read_skipped(path):
+    skipped = {}
+    for number, raw in enumerate(open(path), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split(None, 1)
+        if len(fields) < 2 or not fields[1].strip():
+            print("coverage: %s line %d has no reason" % (path, number))
+            sys.exit(EXIT_NOT_MEASURED)
+        skipped[fields[0]] = fields[1].strip()
+    return skipped
 
-    # Build every distinct test top once, the engine benches first and the most engines first. A
-    # model's tests are queued as soon as it is built, and the top-level tests, which run longest,
-    # go ahead of the remaining builds, again the most engines first.
-    tests = read_list(list_path)
+
+def measured(list_path):
+    skipped = read_skipped(os.path.join(here, "skipped_tests.txt"))
+    return [t for t in read_list(list_path) if t["name"] not in skipped], skipped
+
+
+# Print the builds and then the runs as NAME:MODEL, the engine benches and the most engines first,
+# so that make starts the longest jobs first
+def plan(list_path):
+    tests, _ = measured(list_path)
     models = {}
     for test in tests:
         models.setdefault(model_name(test), test)
     count = {key: sum(1 for t in tests if model_name(t) == key) for key in models}
     order = sorted(models, key=lambda k: (not k.startswith("tb_top"), -engines(models[k]),
                                           -count[k]))
-    print("coverage: %d tests on %d models, %d jobs%s" % (
-        len(tests), len(models), jobs, " from make's job server" if slots.server else ""),
-        flush=True)
-    built = {}
-    results = {}
-    queue = []
-    lock = threading.Condition()
-    for number, key in enumerate(order):
-        heapq.heappush(queue, (1, 0, number, "build", key))
-    active = [0]
+    runs = sorted(tests, key=lambda t: (not t["name"].startswith("top_"), -engines(t)))
+    print(" ".join(order + ["%s:%s" % (t["name"], model_name(t)) for t in runs]))
 
-    # A worker takes a job slot first and then the most urgent job, so that the order holds
-    # however the slots come free
-    def worker():
-        while True:
-            with lock:
-                while not queue and active[0]:
-                    lock.wait()
-                if not queue:
-                    lock.notify_all()
-                    return
-            token = slots.take()
-            with lock:
-                if not queue:
-                    slots.give(token)
-                    continue
-                _, _, number, kind, item = heapq.heappop(queue)
-                active[0] += 1
-            try:
-                if kind == "build":
-                    ok = build(item, models[item], build_dir)
-                    with lock:
-                        built[item] = ok
-                        mine = [t for t in tests if model_name(t) == item] if ok else []
-                        for test in mine:
-                            rank = 0 if test["name"].startswith("top_") else 2
-                            heapq.heappush(queue, (rank, -engines(test), tests.index(test), "run",
-                                                   test["name"]))
-                else:
-                    test = next(t for t in tests if t["name"] == item)
-                    ok = run(test, model_name(test), build_dir, timeout)
-                    with lock:
-                        results[item] = ok
-            finally:
-                slots.give(token)
-            with lock:
-                active[0] -= 1
-                lock.notify_all()
 
-    threads = [threading.Thread(target=worker) for _ in range(jobs)]
-    for thread in threads:
-        thread.start()
-    for thread in threads:
-        thread.join()
-    data = [os.path.join(build_dir, "data", t["name"] + ".dat")
-            for t in tests if results.get(t["name"])]
-    failed = [k for k, ok in built.items() if not ok]
-    failed += [t["name"] for t in tests
-               if built.get(model_name(t)) and not results[t["name"]] and not t["xfail"]]
+def result_path(build_dir, item):
+    return os.path.join(build_dir, "results", item)
+
+
+def write_result(build_dir, item, verdict):
+    with open(result_path(build_dir, item), "w") as handle:
+        handle.write(verdict + "\n")
+
+
+def read_result(build_dir, item):
+    path = result_path(build_dir, item)
+    return open(path).read().split()[0] if os.path.exists(path) else "missing"
+
+
+def prepare(build_dir):
+    for sub in ("models", "data", "logs", "capture", "results"):
+        os.makedirs(os.path.join(build_dir, sub), exist_ok=True)
+    for sub in ("data", "results"):
+        for name in os.listdir(os.path.join(build_dir, sub)):
+            os.remove(os.path.join(build_dir, sub, name))
+
+
+def main():
+    command, list_path = sys.argv[1], sys.argv[2]
+    if command == "plan":
+        plan(list_path)
+        return 0
+    build_dir = os.path.abspath(sys.argv[3])
+    global BUILD_JOBS
+    BUILD_JOBS = int(os.environ.get("COV_BUILD_JOBS", str(BUILD_JOBS)))
+    timeout = int(os.environ.get("COV_TIMEOUT", "1200"))
+    tests, skipped = measured(list_path)
+    if command == "prepare":
+        prepare(build_dir)
+        print("coverage: %d tests on %d models, %d tests of the list left out (%s)" % (
+            len(tests), len({model_name(t) for t in tests}), len(skipped),
+            os.path.join("dv", "coverage", "skipped_tests.txt")), flush=True)
+        return 0
+    if command == "build":
+        key = sys.argv[4]
+        test = next(t for t in tests if model_name(t) == key)
+        write_result(build_dir, "build-" + key, "pass" if build(key, test, build_dir) else "FAIL")
+        return 0
+    if command == "run":
+        test = next(t for t in tests if t["name"] == sys.argv[4])
+        key = model_name(test)
+        if read_result(build_dir, "build-" + key) != "pass":
+            print("coverage: test %s not run, model %s not built" % (test["name"], key))
+            write_result(build_dir, test["name"], "FAIL")
+            return 0
+        passed = run(test, key, build_dir, timeout)
+        verdict = "pass" if passed else "FAIL"
+        if test["xfail"]:
+            verdict = "xpass" if passed else "xfail"
+        write_result(build_dir, test["name"], verdict)
+        return 0
+    return report(tests, skipped, build_dir)
+
+
+def report(tests, skipped, build_dir):
+    start = time.time()
+    names = {t["name"] for t in read_list(sys.argv[2])}
+    for name in sorted(set(skipped) - names):
+        print("coverage: skipped test %s is not in the list" % name)
+    keys = sorted({model_name(t) for t in tests})
+    failed = [k for k in keys if read_result(build_dir, "build-" + k) != "pass"]
+    failed += [t["name"] for t in tests if read_result(build_dir, t["name"]) in ("FAIL", "missing")]
+    data = [os.path.join(build_dir, "data", t["name"] + ".dat") for t in tests
+            if read_result(build_dir, t["name"]) in ("pass", "xpass")]
+    data = [d for d in data if os.path.exists(d)]
     if not data:
         print("coverage: no coverage data")
         return EXIT_NOT_MEASURED
@@ -455,7 +433,8 @@ def main():
         print("cover: %-26s %s (%d)" % (label, "hit" if count else "MISSED", count))
     missed = [label for label in expected if not points.get(label)]
 
-    print("coverage: %d of %d tests measured in %.0f s" % (len(data), len(tests), time.time() - start))
+    print("coverage: %d of %d tests measured, report in %.0f s" % (len(data), len(tests),
+                                                                  time.time() - start))
     status = 0
     if missing:
         print("coverage: no data for %s" % " ".join(missing))

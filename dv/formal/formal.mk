@@ -16,11 +16,12 @@ formal: $(addprefix formal-,$(FORMAL_NAMES))
 	@echo "formal: $(words $(FORMAL_NAMES)) proofs passed"
 
 # Run one proof, as in make formal-mr_fifo_ram. TMPDIR is kept short because
-# abc can stall on a long one.
+# abc can stall on a long one. A proof runs one engine, so it runs with one job
+# and away from make's job server.
 formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	@echo "formal: $* started"
-	@TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$* $(MR_ROOT)/dv/formal/$*.sby > $(FORMAL_DIR)/$*.log 2>&1; \
+	@TMPDIR=/tmp MAKEFLAGS= $(TIMED) formal sby -f -j 1 -d $(FORMAL_DIR)/$* $(MR_ROOT)/dv/formal/$*.sby > $(FORMAL_DIR)/$*.log 2>&1; \
 	rc=$$?; \
 	if [ $$rc -eq 0 ] && grep -q '^PASS' $(FORMAL_DIR)/$*/status 2>/dev/null; then \
 	  echo "formal: $* PASS ($$(grep -o 'Elapsed clock time.*' $(FORMAL_DIR)/$*.log | tail -1))"; \

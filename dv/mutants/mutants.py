@@ -2,18 +2,16 @@
 """Deliberate test bugs: draw RTL lines, apply one fault each to a copy, run."""
 
 import csv
-import errno
 import os
 import re
-import select
 import shutil
 import subprocess
 import sys
-import threading
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.csv")
 PROOFS = os.path.join(ROOT, "dv", "mutants", "equiv", "proofs.txt")
+WORK = os.environ.get("MUTANT_BUILD", os.path.join(ROOT, "build", "mutants"))
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "result", "context"]
 
 # Fault operators, tried in this order on a drawn line
@@ -40,54 +38,6 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(
     r"\b(if|else|case|valid|ready|state|count|full|empty|last|done|busy|"
     r"epoch|credit|ptr|head|tail|pending|grant|_reg\s*<=\s*1'b)", re.I)
-
-
-class Slots:
-    """Job slots from make's job server under make -j, so that the parts of make
-    check share the processors; the first job runs in the slot make gave this
-    script. Without a job server JOBS threads run at once."""
-
-    def __init__(self):
-        self.server = None
-        self.own_free = True
-        self.lock = threading.Lock()
-        for word in os.environ.get("MAKEFLAGS", "").split():
-            if word.startswith("--jobserver-auth=fifo:"):
-                try:
-                    self.server = os.open(word.split(":", 1)[1], os.O_RDWR | os.O_NONBLOCK)
-                except OSError:
-                    self.server = None
-
-    def take(self):
-        if self.server is None:
-            return None
-        while True:
-            with self.lock:
-                if self.own_free:
-                    self.own_free = False
-                    return None
-            # Wait for a token as make and the other parts do, and look at the own slot again
-            # now and then
-            select.select([self.server], [], [], 0.5)
-            try:
-                token = os.read(self.server, 1)
-                if token:
-                    return token
-            except OSError as error:
-                if error.errno != errno.EAGAIN:
-                    raise
-
-    def give(self, token):
-        if self.server is None:
-            return
-        if token is None:
-            with self.lock:
-                self.own_free = True
-        else:
-            os.write(self.server, token)
-
-
-SLOTS = Slots()
 
 
 def rtl_lines(units):
@@ -159,12 +109,12 @@ def draw(spec_path, count, seed, only_kind=None):
             units[unit] = files
             tests[unit] = test
     candidates = rtl_lines(units)
-    listing = os.path.join(ROOT, "build", "mutants", "candidates.txt")
+    listing = os.path.join(WORK, "candidates.txt")
     os.makedirs(os.path.dirname(listing), exist_ok=True)
     with open(listing, "w") as handle:
         for index, cand in enumerate(candidates):
             handle.write("%d\n" % index)
-    source = os.path.join(ROOT, "build", "mutants", "seed.bin")
+    source = os.path.join(WORK, "seed.bin")
     with open(source, "wb") as handle:
         handle.write((str(seed) * 4096).encode())
     order = subprocess.run(["shuf", "--random-source=" + source, listing],
@@ -256,8 +206,9 @@ def read_proofs():
 
 
 def prove(row, config, jobs=2):
-    """Prove the mutated file equal to the design; anything but a pass fails."""
-    work = os.path.join(ROOT, "build", "mutants", "equiv", row["id"])
+    """Prove the mutated file equal to the design; anything but a pass fails. With jobs None
+    the partitions take their slots from make's job server."""
+    work = os.path.join(WORK, "equiv", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     gate = os.path.join(work, os.path.basename(row["file"]))
@@ -274,7 +225,8 @@ def prove(row, config, jobs=2):
     log = os.path.join(work, "eqy.log")
     try:
         with open(log, "w") as handle:
-            code = subprocess.run(["eqy", "-f", "-j", str(jobs), job], cwd=work, stdout=handle,
+            option = ["-j", str(jobs)] if jobs else []
+            code = subprocess.run(["eqy", "-f"] + option + [job], cwd=work, stdout=handle,
                                   stderr=subprocess.STDOUT, timeout=900).returncode
     except (OSError, subprocess.TimeoutExpired) as error:
         print("mutants: %s proof did not finish: %s" % (row["id"], error))
@@ -288,7 +240,7 @@ def prove(row, config, jobs=2):
 
 def run_one(row, sim_run, sim_elab, tests):
     """Apply one row to its own copy of the tree and run its test there."""
-    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    work = os.path.join(WORK, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     for folder in ("rtl", "dv"):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
@@ -320,57 +272,75 @@ def run_one(row, sim_run, sim_elab, tests):
     return "killed"
 
 
-def run(selected_units, sim_run, sim_elab, tests_list):
-    """Run the selected rows in parallel and record each verdict."""
-    from concurrent.futures import ThreadPoolExecutor
+def read_tests(tests_list):
     tests = {}
     with open(tests_list) as handle:
         for row in handle:
             parts = row.split()
             if parts and not parts[0].startswith("#"):
                 tests[parts[0]] = parts
+    return tests
+
+
+def chosen_rows(selected_units):
+    return [r for r in read_table() if not selected_units or r["unit"] in selected_units]
+
+
+def result_path(key):
+    return os.path.join(WORK, "results", key)
+
+
+def order(selected_units):
+    """Print the row ids to run, those with an equivalence proof first."""
+    proofs = read_proofs()
+    rows = sorted(chosen_rows(selected_units), key=lambda r: r["id"] not in proofs)
+    print(" ".join(r["id"] for r in rows))
+
+
+def prepare():
+    folder = os.path.dirname(result_path("M00"))
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+
+
+def one(key, sim_run, sim_elab, tests_list):
+    """Run one row and record its verdict. A row with an equivalence proof is proved as soon as
+    it survives, and the proof's partitions take their slots from make's job server."""
+    rows = {r["id"]: r for r in read_table()}
+    row = rows[key]
+    proofs = read_proofs()
+    try:
+        verdict = run_one(row, sim_run, sim_elab, read_tests(tests_list))
+    except Exception as error:
+        verdict = "error: %s" % error
+    proved = ""
+    if verdict == "survived" and key in proofs:
+        under_make = "--jobserver-auth=" in os.environ.get("MAKEFLAGS", "")
+        proved = "proved" if prove(row, proofs[key], None if under_make else 2) else "unproved"
+    os.makedirs(os.path.dirname(result_path(key)), exist_ok=True)
+    with open(result_path(key), "w") as handle:
+        handle.write("%s\t%s\t%s\n" % (verdict, proved, row["line"]))
+    print("mutants: %s %s %s:%s by %s: %s" % (key, row["unit"], row["file"], row["line"],
+                                             row["test"], verdict))
+
+
+def report(selected_units):
+    """Record the verdict of every row in the table and print the totals."""
     rows = read_table()
     chosen = [r for r in rows if not selected_units or r["unit"] in selected_units]
-    jobs = int(os.environ.get("JOBS", "4"))
-    proofs = read_proofs()
     proved = {}
-
-    # A row with an equivalence proof runs first and is proved as soon as it survives, beside the
-    # other rows. The proof runs its partitions two at a time, in two job slots under make's job
-    # server, which it takes after its simulation has given back its own.
-    order = sorted(chosen, key=lambda r: r["id"] not in proofs)
-    lock = threading.Lock()
-
-    # A worker takes a job slot first and then the next row, so that the order holds
-    def check(_):
-        token = SLOTS.take()
-        with lock:
-            if not order:
-                SLOTS.give(token)
-                return None
-            row = order.pop(0)
-        try:
-            verdict = run_one(row, sim_run, sim_elab, tests)
-        finally:
-            SLOTS.give(token)
-        done[row["id"]] = verdict
-        if verdict == "survived" and row["id"] in proofs:
-            held = [SLOTS.take() for _ in range(2)] if SLOTS.server is not None else []
-            try:
-                proved[row["id"]] = prove(row, proofs[row["id"]])
-            finally:
-                for token in held:
-                    SLOTS.give(token)
-        return verdict
-
-    done = {}
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        list(pool.map(check, range(len(chosen))))
-    verdicts = [done[r["id"]] for r in chosen]
-    for row, verdict in zip(chosen, verdicts):
+    verdicts = []
+    for row in chosen:
+        path = result_path(row["id"])
+        if not os.path.exists(path):
+            verdict, proof = "not run", ""
+        else:
+            with open(path) as handle:
+                verdict, proof, line = handle.read().rstrip("\n").split("\t")
+            row["line"] = line
+        proved[row["id"]] = proof == "proved"
         row["result"] = verdict
-        print("mutants: %s %s %s:%s by %s: %s" % (row["id"], row["unit"], row["file"],
-                                                 row["line"], row["test"], verdict))
+        verdicts.append(verdict)
     waivers = {}
     waiver_file = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
     if os.path.exists(waiver_file):
@@ -382,6 +352,7 @@ def run(selected_units, sim_run, sim_elab, tests_list):
     if len(waivers) > 2:
         print("mutants: %d waivers, at most 2 are allowed" % len(waivers))
         return False
+    proofs = read_proofs()
     for index, row in enumerate(chosen):
         if verdicts[index] == "survived" and row["id"] in proofs:
             if proved.get(row["id"]):
@@ -393,6 +364,8 @@ def run(selected_units, sim_run, sim_elab, tests_list):
             verdicts[index] = "waived"
             row["result"] = "survived, waived"
             print("mutants: %s waived: %s" % (row["id"], waivers[row["id"]]))
+        if verdicts[index] not in ("killed", "equivalent", "waived"):
+            print("mutants: %s %s" % (row["id"], row["result"]))
     write_table(rows)
     count = {v: verdicts.count(v) for v in set(verdicts)}
     known = ("killed", "equivalent", "waived", "survived")
@@ -417,13 +390,22 @@ def equiv(ids):
     return passed and len(chosen) > 0
 
 
+def units(index):
+    return sys.argv[index].split(",") if len(sys.argv) > index and sys.argv[index] else []
+
+
 if __name__ == "__main__":
     if sys.argv[1] == "draw":
         draw(sys.argv[2], int(sys.argv[3]), int(sys.argv[4]),
              sys.argv[5] if len(sys.argv) > 5 else None)
-    elif sys.argv[1] == "run":
-        units = sys.argv[5].split(",") if len(sys.argv) > 5 and sys.argv[5] else []
-        sys.exit(0 if run(units, sys.argv[2], sys.argv[3], sys.argv[4]) else 1)
+    elif sys.argv[1] == "order":
+        order(units(2))
+    elif sys.argv[1] == "prepare":
+        prepare()
+    elif sys.argv[1] == "one":
+        one(sys.argv[2], sys.argv[3], sys.argv[4], sys.argv[5])
+    elif sys.argv[1] == "report":
+        sys.exit(0 if report(units(2)) else 1)
     elif sys.argv[1] == "equiv":
         ids = sys.argv[2].split(",") if len(sys.argv) > 2 and sys.argv[2] else []
         sys.exit(0 if equiv(ids) else 1)
