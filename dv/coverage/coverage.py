@@ -45,6 +45,9 @@ LARGE_FILE = 3000000
 # from make's job server.
 BUILD_JOBS = 4
 
+# Benches whose tests run long enough to pay for OPT_FAST. The other unit benches run for seconds,
+# so their model is compiled at OPT_SLOW too.
+OPTIMIZED_MODELS = ("tb_top", "tb_packer", "tb_sq_fetch")
 
 root = os.environ["MR_ROOT"]
 here = os.path.join(root, "dv", "coverage")
@@ -108,7 +111,8 @@ def call(command, log):
 
 # Compile the generated C++ with the optimization levels above
 def compile_model(obj, key, top, log):
-    lines = ["OPT_FAST = " + OPT_FAST, "OPT_SLOW = " + OPT_SLOW, "OPT_GLOBAL = " + OPT_GLOBAL]
+    fast = OPT_FAST if key.startswith(OPTIMIZED_MODELS) else OPT_SLOW
+    lines = ["OPT_FAST = " + fast, "OPT_SLOW = " + OPT_SLOW, "OPT_GLOBAL = " + OPT_GLOBAL]
     large = []
     for name in sorted(os.listdir(obj)):
         if name.endswith(".cpp") and os.path.getsize(os.path.join(obj, name)) > LARGE_FILE:
