@@ -188,6 +188,15 @@ module mr_issue_window #(
 
   // Append queue
   wire [MR_ASEQ_W-1:0] app_aseq = dec_atomic ? aseq_reg : {MR_ASEQ_W{1'b0}};
+  wire [APP_W-1:0] dispatch_data = {
+    s_dec_slot, s_dec_dest, s_dec_opcode, s_dec_length, dec_epoch, app_aseq
+  };
+
+  // A dispatched WQE passes straight to the lane queues while the FIFO is
+  // empty, and waits in it otherwise. The ready input comes from registers
+  // only, so the bypass adds no path back to the decoder.
+  wire app_fifo_valid;
+  wire app_fifo_push = dec_dispatch && (app_fifo_valid || !m_app_ready);
 
   mr_fifo #(
       .WIDTH (APP_W),
@@ -196,16 +205,18 @@ module mr_issue_window #(
   ) u_app_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(dec_dispatch),
+      .s_valid(app_fifo_push),
       .s_ready(app_fifo_ready),
-      .s_data({s_dec_slot, s_dec_dest, s_dec_opcode, s_dec_length, dec_epoch, app_aseq}),
-      .m_valid(m_app_valid),
+      .s_data(dispatch_data),
+      .m_valid(app_fifo_valid),
       .m_ready(m_app_ready),
       .m_data(app_fifo_data),
       .count(app_fifo_count)
   );
 
-  assign {m_app_slot, m_app_peer, m_app_opcode, m_app_length, m_app_epoch, m_app_aseq} = app_fifo_data;
+  assign m_app_valid = app_fifo_valid || dec_dispatch;
+  assign {m_app_slot, m_app_peer, m_app_opcode, m_app_length, m_app_epoch, m_app_aseq} =
+      app_fifo_valid ? app_fifo_data : dispatch_data;
 
   // Epoch status
   assign epoch_cur = epoch_cur_reg;

@@ -151,6 +151,7 @@ module tb_issue_window;
   int fence_stalls;
   int atomic_stalls;
   int epochs_advanced;
+  int bypassed;
   int checks;
   int errors;
   longint cycle;
@@ -252,7 +253,49 @@ module tb_issue_window;
         end
       end
 
-      // Appends in ring order
+      // Decoder stalls by the fence and atomic rules
+      advance = (model_epoch_last != model_epoch_cur) && unretired[model_epoch_cur%4] == 0;
+      accept  = s_dec_valid && s_dec_ready;
+      if (s_dec_valid) begin
+        epoch_of_offer = model_epoch_last + (offered.fence ? 1 : 0);
+        if (epoch_of_offer == model_epoch_cur + 2) begin
+          fence_stalls++;
+          check(!s_dec_ready, "WQE of epoch_cur + 2 not stalled");
+        end
+        if (offered.atomic && atomic_open >= ATOMIC_LIMIT) begin
+          atomic_stalls++;
+          check(!s_dec_ready, "33rd open atomic not stalled");
+        end
+      end
+
+      // Apply this edge's events to the model
+      if (accept) begin
+        bit bypass_due;
+        w = offered;
+        bypass_due = w.dispatched && app_expect.size() == 0 && m_app_ready;
+        w.epoch = 2'(epoch_of_offer);
+        if (w.atomic) begin
+          w.aseq = 16'(aseq_next);
+          aseq_next++;
+          atomic_open++;
+        end
+        model_epoch_last = epoch_of_offer;
+        if (w.dispatched) begin
+          unformed[epoch_of_offer%4]++;
+          unretired[epoch_of_offer%4]++;
+          app_expect.push_back(w);
+        end
+        trk_expect.push_back(w);
+        accepted++;
+        offer_valid = 1'b0;
+        if (bypass_due) begin
+          bypassed++;
+          check(m_app_valid && m_app_slot == w.slot, $sformatf(
+                "slot %0d waited in the empty append FIFO", w.slot));
+        end
+      end
+
+      // Appends in ring order, a dispatched WQE can pass in its own accept cycle
       if (m_app_valid && m_app_ready) begin
         if (app_expect.size() == 0) begin
           fail("append with no dispatched WQE");
@@ -273,41 +316,6 @@ module tb_issue_window;
               ));
           appended.push_back(w);
         end
-      end
-
-      // Decoder stalls by the fence and atomic rules
-      advance = (model_epoch_last != model_epoch_cur) && unretired[model_epoch_cur%4] == 0;
-      accept  = s_dec_valid && s_dec_ready;
-      if (s_dec_valid) begin
-        epoch_of_offer = model_epoch_last + (offered.fence ? 1 : 0);
-        if (epoch_of_offer == model_epoch_cur + 2) begin
-          fence_stalls++;
-          check(!s_dec_ready, "WQE of epoch_cur + 2 not stalled");
-        end
-        if (offered.atomic && atomic_open >= ATOMIC_LIMIT) begin
-          atomic_stalls++;
-          check(!s_dec_ready, "33rd open atomic not stalled");
-        end
-      end
-
-      // Apply this edge's events to the model
-      if (accept) begin
-        w = offered;
-        w.epoch = 2'(epoch_of_offer);
-        if (w.atomic) begin
-          w.aseq = 16'(aseq_next);
-          aseq_next++;
-          atomic_open++;
-        end
-        model_epoch_last = epoch_of_offer;
-        if (w.dispatched) begin
-          unformed[epoch_of_offer%4]++;
-          unretired[epoch_of_offer%4]++;
-          app_expect.push_back(w);
-        end
-        trk_expect.push_back(w);
-        accepted++;
-        offer_valid = 1'b0;
       end
       if (formed_valid) unformed[formed_epoch] -= formed_count;
       if (retired_valid) unretired[retired_epoch] -= retired_count;
@@ -441,6 +449,7 @@ module tb_issue_window;
       unretired[i] = 0;
     end
     phase_running = 1'b0;
+    bypassed      = 0;
     retire_hold   = 1'b0;
     commit_hold   = 1'b0;
     s_dec_valid   = 1'b0;
@@ -505,6 +514,8 @@ module tb_issue_window;
     check(atomic_stalls > 0, "atomics: the gate never stalled");
     commit_hold = 1'b0;
     drain("atomics");
+
+    check(bypassed > 0, "no dispatched WQE met an empty append FIFO");
 
     $display("checks: %0d, errors: %0d", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
