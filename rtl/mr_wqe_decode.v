@@ -36,6 +36,9 @@ module mr_wqe_decode #(
     output wire [      12:0] m_dec_length,
     output wire [       7:0] m_dec_status,
 
+    // Accepted WQEs not yet passed on
+    output wire [2:0] in_flight,
+
     output wire       cnt_wqe_error,
     output wire [8:0] cnt_wqe_bad
 );
@@ -254,6 +257,7 @@ module mr_wqe_decode #(
   assign m_dec_valid = out_valid;
   assign {m_dec_slot, m_dec_opcode, m_dec_fence, m_dec_blocks, m_dec_dest, m_dec_length,
           m_dec_status} = held_valid ? held_data : result_data;
+  assign in_flight = in_flight_reg;
   assign cnt_wqe_error = error_pulse_reg;
   assign cnt_wqe_bad = bad_pulse_reg;
 

@@ -78,6 +78,7 @@ module tb_wqe_decode;
       .m_dec_dest(m_dest),
       .m_dec_length(m_length),
       .m_dec_status(m_status),
+      .in_flight(),
       .cnt_wqe_error(cnt_wqe_error),
       .cnt_wqe_bad(cnt_wqe_bad)
   );
