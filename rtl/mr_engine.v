@@ -121,7 +121,9 @@ module mr_engine #(
   wire [            7:0] peer_down_index;
   wire                   hw_down_valid;
   wire [            7:0] hw_down_index;
-  wire [  NUM_PEERS-1:0] peer_busy;
+  wire [  NUM_PEERS-1:0] lane_peer_busy;
+  wire                   down_drain;
+  wire [  NUM_PEERS-1:0] peer_busy = lane_peer_busy | {NUM_PEERS{down_drain}};
   wire [            7:0] peer_addr_index;
   wire [           47:0] peer_addr_mac;
   wire [           31:0] peer_addr_ip;
@@ -274,6 +276,7 @@ module mr_engine #(
   wire [       7:0] dec_dest;
   wire [      12:0] dec_length;
   wire [       7:0] dec_status;
+  wire [       2:0] dec_in_flight;
   wire              dec_cnt_error;
   wire [       8:0] dec_cnt_bad;
 
@@ -303,6 +306,7 @@ module mr_engine #(
       .m_dec_dest(dec_dest),
       .m_dec_length(dec_length),
       .m_dec_status(dec_status),
+      .in_flight(dec_in_flight),
       .cnt_wqe_error(dec_cnt_error),
       .cnt_wqe_bad(dec_cnt_bad)
   );
@@ -373,6 +377,9 @@ module mr_engine #(
       .retired_epoch(retired_epoch),
       .retired_count(retired_count),
       .atomic_commit(atomic_commit),
+      .dec_in_flight(dec_in_flight),
+      .peer_down_valid(peer_down_valid),
+      .down_drain(down_drain),
       .window_idle(window_idle)
   );
 
@@ -499,7 +506,7 @@ module mr_engine #(
           .peer_down_index(peer_down_index),
           .hw_down_valid(hw_down_valid),
           .hw_down_index(hw_down_index),
-          .peer_busy(peer_busy),
+          .peer_busy(lane_peer_busy),
           .peer_addr_index(peer_addr_index),
           .peer_addr_mac(peer_addr_mac),
           .peer_addr_ip(peer_addr_ip),

@@ -52,6 +52,11 @@ module mr_issue_window #(
     // Atomic sequence gate
     input wire atomic_commit,
 
+    // Peers leaving DOWN wait for the WQEs that passed the peer check before it
+    input  wire [2:0] dec_in_flight,
+    input  wire       peer_down_valid,
+    output wire       down_drain,
+
     output wire window_idle
 );
   `include "mr_defs.vh"
@@ -197,6 +202,7 @@ module mr_issue_window #(
   // only, so the bypass adds no path back to the decoder.
   wire app_fifo_valid;
   wire app_fifo_push = dec_dispatch && (app_fifo_valid || !m_app_ready);
+  wire app_fifo_pop = app_fifo_valid && m_app_ready;
 
   mr_fifo #(
       .WIDTH (APP_W),
@@ -217,6 +223,33 @@ module mr_issue_window #(
   assign m_app_valid = app_fifo_valid || dec_dispatch;
   assign {m_app_slot, m_app_peer, m_app_opcode, m_app_length, m_app_epoch, m_app_aseq} =
       app_fifo_valid ? app_fifo_data : dispatch_data;
+
+  // Count the WQEs held in the decoder and in the append FIFO when a peer
+  // goes DOWN. They passed the peer check while it was UP but are not yet in
+  // the lane queues, whose flush would complete them with PEER_DOWN, so every
+  // peer is reported busy until they have left. Both places keep their order,
+  // so the counted WQEs are always the oldest of each. A counted WQE moves
+  // from the decoder count to the FIFO count when it is pushed, because a
+  // failed WQE behind it can leave before it.
+  reg  [2:0] drain_dec_reg;
+  reg  [1:0] drain_app_reg;
+  wire [2:0] drain_dec_base = peer_down_valid ? dec_in_flight : drain_dec_reg;
+  wire [1:0] drain_app_base = peer_down_valid ? app_fifo_count : drain_app_reg;
+  wire drain_dec_leave = dec_accept && (drain_dec_base != 3'd0);
+  wire drain_app_in = drain_dec_leave && app_fifo_push;
+  wire drain_app_out = app_fifo_pop && (drain_app_base != 2'd0);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drain_dec_reg <= 3'd0;
+      drain_app_reg <= 2'd0;
+    end else begin
+      drain_dec_reg <= drain_dec_base - {2'd0, drain_dec_leave};
+      drain_app_reg <= drain_app_base + {1'b0, drain_app_in} - {1'b0, drain_app_out};
+    end
+  end
+
+  assign down_drain = peer_down_valid || (drain_dec_reg != 3'd0) || (drain_app_reg != 2'd0);
 
   // Epoch status
   assign epoch_cur = epoch_cur_reg;

@@ -16,7 +16,9 @@ module mr_issue_window_fv (
     input wire       retired_valid,
     input wire [1:0] retired_epoch,
     input wire [6:0] retired_count,
-    input wire       atomic_commit
+    input wire       atomic_commit,
+    input wire [2:0] dec_in_flight,
+    input wire       peer_down_valid
 );
 
   // Six slot bits is the least that holds a 7-bit record count
@@ -41,6 +43,7 @@ module mr_issue_window_fv (
   wire [       1:0] epoch_cur;
   wire              form_next_ok;
   wire              fence_waiting;
+  wire              down_drain;
   wire              window_idle;
 
   mr_issue_window #(
@@ -82,6 +85,9 @@ module mr_issue_window_fv (
       .retired_epoch(retired_epoch),
       .retired_count(retired_count),
       .atomic_commit(atomic_commit),
+      .dec_in_flight(dec_in_flight),
+      .peer_down_valid(peer_down_valid),
+      .down_drain(down_drain),
       .window_idle(window_idle)
   );
 
@@ -156,6 +162,22 @@ module mr_issue_window_fv (
 
   always @(*) if (!init && !rst && atomic_commit) assume (atomics_open != 7'd0);
 
+  // Model the dispatched WQEs not yet appended, and those of them held at the last DOWN
+  wire app_fire = m_app_valid && m_app_ready;
+  reg [2:0] app_pending;
+  reg [2:0] app_held;
+  wire [2:0] app_held_base = peer_down_valid ? app_pending : app_held;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      app_pending <= 3'd0;
+      app_held <= 3'd0;
+    end else begin
+      app_pending <= app_pending + dispatch - app_fire;
+      app_held <= app_held_base - (app_fire && app_held_base != 3'd0);
+    end
+  end
+
   // Remember the previous cycle
   reg             prev_valid;
   reg             prev_accept;
@@ -189,6 +211,9 @@ module mr_issue_window_fv (
         assert (epoch_cur == prev_epoch_cur + 2'd1);
         assert (prev_unretired_cur == 0);
       end
+
+      assert (m_app_valid == (app_pending != 3'd0 || dispatch));
+      if (app_held != 3'd0) assert (down_drain);
 
       assert (trk_valid == prev_accept);
       if (trk_valid) assert (trk_slot == prev_slot);

@@ -20,6 +20,10 @@ module mr_issue_window_sva #(
     input logic [       1:0] retired_epoch,
     input logic [       6:0] retired_count,
     input logic              atomic_commit,
+    input logic              m_app_valid,
+    input logic              m_app_ready,
+    input logic              peer_down_valid,
+    input logic              down_drain,
     input logic [  SLOT_W:0] unformed_cur_reg,
     input logic [  SLOT_W:0] unformed_next_reg,
     input logic [  SLOT_W:0] unretired_cur_reg,
@@ -150,6 +154,40 @@ module mr_issue_window_sva #(
   else begin
     failures++;
     $error("issue window: trk without an accepted WQE");
+  end
+
+  // Dispatched WQEs not yet appended, and those of them held at the last DOWN
+  int app_pending;
+  int app_held;
+  int app_held_base;
+  logic app_fire;
+  assign app_fire = m_app_valid && m_app_ready;
+  assign app_held_base = peer_down_valid ? app_pending : app_held;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      app_pending <= 0;
+      app_held <= 0;
+    end else begin
+      app_pending <= app_pending + int'(dispatch) - int'(app_fire);
+      app_held <= app_held_base - int'(app_fire && app_held_base != 0);
+    end
+  end
+
+  a_app_bypass :
+  assert property (m_app_valid == (app_pending != 0 || dispatch))
+    checks++;
+  else begin
+    failures++;
+    $error("issue window: append valid %0b with %0d pending", m_app_valid, app_pending);
+  end
+
+  a_down_drain :
+  assert property (app_held != 0 |-> down_drain)
+    checks++;
+  else begin
+    failures++;
+    $error("issue window: %0d WQEs held at a DOWN, peers not busy", app_held);
   end
 
   // Atomic gate

@@ -44,6 +44,9 @@ module tb_issue_window_sva;
   logic [       1:0] retired_epoch;
   logic [       6:0] retired_count;
   logic              atomic_commit;
+  logic [       2:0] dec_in_flight;
+  logic              peer_down_valid;
+  logic              down_drain;
   logic              window_idle;
 
   mr_issue_window #(
@@ -104,6 +107,8 @@ module tb_issue_window_sva;
     end
     atomic_commit = (dut.u_issue_window_sva.atomics_open > 0) && ($urandom_range(99) < commit_pct);
     m_app_ready = ($urandom_range(99) < 70);
+    dec_in_flight = s_dec_valid ? 3'd1 : 3'd0;
+    peer_down_valid = ($urandom_range(99) < 3);
   endtask
 
   // Drive on the falling edge, after the model has settled
@@ -141,6 +146,8 @@ module tb_issue_window_sva;
     retired_valid = 1'b0;
     atomic_commit = 1'b0;
     m_app_ready = 1'b0;
+    dec_in_flight = 3'd0;
+    peer_down_valid = 1'b0;
     accepted = 0;
     advances = 0;
     peak_atomics = 0;

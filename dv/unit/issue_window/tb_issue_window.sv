@@ -51,6 +51,9 @@ module tb_issue_window;
   logic [1:0] retired_epoch;
   logic [6:0] retired_count;
   logic atomic_commit;
+  logic [2:0] dec_in_flight;
+  logic peer_down_valid;
+  logic down_drain;
   logic window_idle;
 
   mr_issue_window #(
@@ -92,6 +95,9 @@ module tb_issue_window;
       .retired_epoch(retired_epoch),
       .retired_count(retired_count),
       .atomic_commit(atomic_commit),
+      .dec_in_flight(dec_in_flight),
+      .peer_down_valid(peer_down_valid),
+      .down_drain(down_drain),
       .window_idle(window_idle)
   );
 
@@ -126,6 +132,8 @@ module tb_issue_window;
   int form_pct;
   int retire_pct;
   int flush_pct;
+  int down_pct;
+  bit down_request;
   bit retire_hold;
   bit commit_hold;
   bit phase_running;
@@ -151,6 +159,9 @@ module tb_issue_window;
   int fence_stalls;
   int atomic_stalls;
   int epochs_advanced;
+  logic [SLOT_W-1:0] down_held[$];
+  int downs;
+  int drain_cycles;
   int bypassed;
   int checks;
   int errors;
@@ -164,6 +175,15 @@ module tb_issue_window;
   function automatic void check(bit ok, string message);
     checks++;
     if (!ok) fail(message);
+  endfunction
+
+  function automatic void forget_held(logic [SLOT_W-1:0] slot);
+    foreach (down_held[i]) begin
+      if (down_held[i] == slot) begin
+        down_held.delete(i);
+        return;
+      end
+    end
   endfunction
 
   function automatic int chance(int percent);
@@ -211,6 +231,8 @@ module tb_issue_window;
     cycle++;
     if (rst) begin
       s_dec_valid   <= 1'b0;
+      dec_in_flight <= 3'd0;
+      peer_down_valid <= 1'b0;
       formed_valid  <= 1'b0;
       retired_valid <= 1'b0;
       atomic_commit <= 1'b0;
@@ -231,6 +253,16 @@ module tb_issue_window;
           window_idle == (unretired[0] + unretired[1] + unretired[2] + unretired[3] == 0 &&
                             app_expect.size() == 0 && trk_expect.size() == 0),
           $sformatf("window_idle %0b", window_idle));
+
+      // Busy while a WQE held at the last DOWN has not left
+      check(down_drain == (peer_down_valid || down_held.size() > 0), $sformatf(
+            "down_drain %0b with %0d WQEs held at the last DOWN", down_drain, down_held.size()));
+      if (peer_down_valid) begin
+        downs++;
+        down_held.delete();
+        foreach (app_expect[i]) down_held.push_back(app_expect[i].slot);
+        if (s_dec_valid) down_held.push_back(s_dec_slot);
+      end
 
       // Every accepted WQE reported once, in order
       if (trk_valid) begin
@@ -288,6 +320,7 @@ module tb_issue_window;
         trk_expect.push_back(w);
         accepted++;
         offer_valid = 1'b0;
+        if (!w.dispatched) forget_held(w.slot);
         if (bypass_due) begin
           bypassed++;
           check(m_app_valid && m_app_slot == w.slot, $sformatf(
@@ -315,6 +348,7 @@ module tb_issue_window;
               w.aseq
               ));
           appended.push_back(w);
+          forget_held(w.slot);
         end
       end
       if (formed_valid) unformed[formed_epoch] -= formed_count;
@@ -341,6 +375,8 @@ module tb_issue_window;
       s_dec_length <= offered.length;
       s_dec_status <= offered.status;
       m_app_ready  <= chance(app_ready_pct);
+      dec_in_flight <= offer_valid ? 3'd1 : 3'd0;
+      peer_down_valid <= down_request || chance(down_pct);
 
       // Formation takes queued records of the current epoch, or of the next one once allowed
       formed_valid <= 1'b0;
@@ -422,6 +458,23 @@ module tb_issue_window;
         name, accepted, epochs_advanced, fence_stalls, atomic_stalls);
   endtask
 
+  task automatic send_down();
+    @(negedge clk);
+    down_request = 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+    down_request = 1'b0;
+    $display("phase: DOWN with %0d WQEs held", app_expect.size() + (s_dec_valid ? 1 : 0));
+  endtask
+
+  task automatic count_busy(int cycles);
+    drain_cycles = 0;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (down_drain) drain_cycles++;
+    end
+  endtask
+
   task automatic start(string name, int wqe_count);
     phase_wqes = wqe_count;
     generated = 0;
@@ -449,6 +502,9 @@ module tb_issue_window;
       unretired[i] = 0;
     end
     phase_running = 1'b0;
+    down_pct      = 0;
+    down_request  = 1'b0;
+    downs         = 0;
     bypassed      = 0;
     retire_hold   = 1'b0;
     commit_hold   = 1'b0;
@@ -471,8 +527,11 @@ module tb_issue_window;
     form_pct = 60;
     retire_pct = 50;
     flush_pct = 5;
+    down_pct = 3;
     start("random", 800);
     drain("random");
+    check(downs > 0, "random: no DOWN was seen");
+    down_pct = 0;
 
     // Fences back to back, many epochs hold no dispatched request
     fence_pct = 100;
@@ -515,6 +574,42 @@ module tb_issue_window;
     commit_hold = 1'b0;
     drain("atomics");
 
+    // WQEs held at a DOWN keep every peer busy until they reach the lane queues
+    fence_pct = 0;
+    nop_pct = 0;
+    fail_pct = 0;
+    atomic_pct = 0;
+    valid_pct = 100;
+    app_ready_pct = 0;
+    form_pct = 90;
+    retire_pct = 90;
+    start("down", 20);
+    repeat (20) @(posedge clk);
+    check(app_expect.size() == 2 && offer_valid, $sformatf(
+          "down: %0d WQEs in the append FIFO before the DOWN", app_expect.size()));
+    send_down();
+    count_busy(100);
+    check(drain_cycles == 100, $sformatf(
+          "down: busy in %0d of 100 cycles while the held WQEs waited", drain_cycles));
+    app_ready_pct = 100;
+    drain("down");
+    check(!down_drain, "down: still busy after the held WQEs left");
+
+    // A failed WQE behind the DOWN leaves first, the held one keeps the peers busy
+    app_ready_pct = 0;
+    start("down_order", 1);
+    repeat (10) @(posedge clk);
+    fail_pct = 100;
+    start("down_order", 30);
+    repeat (2) @(posedge clk);
+    send_down();
+    count_busy(100);
+    check(accepted > 20, $sformatf("down_order: %0d failed WQEs passed the held one", accepted));
+    check(drain_cycles == 100, $sformatf(
+          "down_order: busy in %0d of 100 cycles while the held WQE waited", drain_cycles));
+    app_ready_pct = 100;
+    drain("down_order");
+    check(!down_drain, "down_order: still busy after the held WQE left");
     check(bypassed > 0, "no dispatched WQE met an empty append FIFO");
 
     $display("checks: %0d, errors: %0d", checks, errors);
