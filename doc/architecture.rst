@@ -97,8 +97,9 @@ peer enters UP (units clear their per-peer state for it: PSNs, windows,
 credits), and ``peer_down_*`` when a peer enters DOWN from UP (the packer
 flushes its queue, reliability completes its open frames). Two changes never
 pulse in the same cycle. ``hw_down_*`` requests DOWN from the hardware.
-``peer_busy`` is the OR of every lane's per-peer activity. A request to
-leave DOWN waits until the peer's bit is low. ``peer_addr_index`` selects
+``peer_busy`` is the OR of every lane's per-peer activity and of the issue
+window's ``down_drain``, which marks every peer busy. A request to leave
+DOWN waits until the peer's bit is low. ``peer_addr_index`` selects
 the peer whose MAC and IP appear on ``peer_addr_mac`` and ``peer_addr_ip``
 in the next cycle.
 
@@ -178,6 +179,24 @@ formed (decremented by ``formed_*``) and requests dispatched and not retired
 (decremented by ``retired_*``). ``epoch_cur`` advances when the next epoch
 has started and the current epoch has nothing unretired. Counters never
 underflow.
+
+A dispatched WQE is offered on ``m_app_*`` in the cycle it is taken while
+the 2-entry append FIFO is empty, and waits in the FIFO otherwise.
+``s_dec_ready`` depends on the FIFO's own room only, so the bypass adds no
+path from ``m_app_ready`` back to the decoder.
+
+A WQE that passed the decoder's peer check can still wait in the decoder
+(``dec_in_flight``, up to four) or in the append FIFO when its peer goes
+DOWN. The lanes do not see it yet, so on ``peer_down_valid`` the window
+counts the WQEs held in both places and raises ``down_drain`` until they
+have left, either to the lane queues, where the flush completes them with
+PEER_DOWN, or as failed WQEs. A WQE taken after the DOWN sees the peer DOWN
+and is not counted. Both places keep ring order, so the counted WQEs are
+the oldest of each, and a counted WQE moves to the FIFO count when it is
+pushed there, because a failed WQE behind it may leave first.
+``down_drain`` holds every peer busy, not just the one that went DOWN,
+which costs three registers and delays a request of another peer to leave
+DOWN by as long as the held WQEs wait.
 
 Atomics take a 16-bit sequence number in ring order (``m_app_aseq``). An
 atomic waits while 32 atomics are dispatched and not committed;
@@ -783,16 +802,31 @@ Cycle  Step
 0      the register file takes SQ_TAIL, and the fetcher sees it at once
 4      the fetcher issues the ring read
 120    the last ring beat returns and is written to the WQE image
-133    the payload read is issued
-249    the last payload beat returns
-255    the first TX beat (the header) is sent
+132    the payload read is issued
+248    the last payload beat returns
+254    the first TX beat (the header) is sent
 =====  ================================================================
 
-Between cycles 120 and 133, the header passes the fetcher's queue (bypassed
-while empty), the decoder with its two-stage key check and the issue window, the queue marks the
-peer non-empty from its append FIFO, the scheduler picks the peer, formation
-pops the slot, the WQE image is read in two cycles and the payload read is
-issued from the image data. Between cycles 249 and 255 the data is realigned
+The 12 cycles between the ring beat and the payload read are spent as
+follows, counted in the units from the cycle the beat returns.
+
+=======  ==========================================================
+Cycles   Step
+=======  ==========================================================
+1        the beat is written to the WQE image and the header queue
+2        the header leaves the fetcher's queue (bypassed while empty)
+         and enters the decoder
+3 to 4   the two stages of the key check, the issue window takes the
+         decoded WQE in cycle 4 and passes it to the lane queues at
+         once (its append FIFO is bypassed while empty)
+5        the lane queue marks the peer non-empty from its append FIFO
+6 to 7   the scheduler picks the peer and formation pops the slot
+8 to 10  the record is written and the WQE image is read in two cycles
+11       the payload read is issued from the image data and reaches
+         the memory port a cycle later
+=======  ==========================================================
+
+Between cycles 248 and 254 the data is realigned
 into the payload buffer, the frame is offered, its first row is read from
 the buffer in one cycle, and the TX arbiter builds the header with its
 checksum.
