@@ -195,7 +195,7 @@ and is not counted. Both places keep ring order, so the counted WQEs are
 the oldest of each, and a counted WQE moves to the FIFO count when it is
 pushed there, because a failed WQE behind it may leave first.
 ``down_drain`` holds every peer busy, not just the one that went DOWN,
-which costs three registers and delays a request of another peer to leave
+which needs only five bits of state and delays a request of another peer to leave
 DOWN by as long as the held WQEs wait.
 
 Atomics take a 16-bit sequence number in ring order (``m_app_aseq``). An

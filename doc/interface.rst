@@ -328,8 +328,9 @@ answered state, the responder has no accepted frame from it that has not
 completed, no RESP frame to it is queued or being built, and TX holds no frame
 or payload read for it. A WQE that passed the peer check before the DOWN and
 has not yet reached the peer's queue also keeps the peer from being quiet,
-so that it completes with PEER_DOWN and is never sent in the next session. A pending request to leave DOWN is replaced by a later
-write, and software polls STATE to see it take effect.
+so that it completes with PEER_DOWN and is never sent in the next session.
+A pending request to leave DOWN is replaced by a later write, and software
+polls STATE to see it take effect.
 
 Effects of DOWN (a WQE that the decoder sees while its peer goes DOWN may
 complete with DEST_NOT_UP or PEER_DOWN):
