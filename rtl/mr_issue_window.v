@@ -197,9 +197,8 @@ module mr_issue_window #(
     s_dec_slot, s_dec_dest, s_dec_opcode, s_dec_length, dec_epoch, app_aseq
   };
 
-  // A dispatched WQE passes straight to the lane queues while the FIFO is
-  // empty, and waits in it otherwise. The ready input comes from registers
-  // only, so the bypass adds no path back to the decoder.
+  // Bypass the FIFO while it is empty. m_app_ready comes from registers, so
+  // the bypass adds no path back to the decoder.
   wire app_fifo_valid;
   wire app_fifo_push = dec_dispatch && (app_fifo_valid || !m_app_ready);
   wire app_fifo_pop = app_fifo_valid && m_app_ready;
@@ -224,13 +223,10 @@ module mr_issue_window #(
   assign {m_app_slot, m_app_peer, m_app_opcode, m_app_length, m_app_epoch, m_app_aseq} =
       app_fifo_valid ? app_fifo_data : dispatch_data;
 
-  // Count the WQEs held in the decoder and in the append FIFO when a peer
-  // goes DOWN. They passed the peer check while it was UP but are not yet in
-  // the lane queues, whose flush would complete them with PEER_DOWN, so every
-  // peer is reported busy until they have left. Both places keep their order,
-  // so the counted WQEs are always the oldest of each. A counted WQE moves
-  // from the decoder count to the FIFO count when it is pushed, because a
-  // failed WQE behind it can leave before it.
+  // Hold every peer busy after a DOWN until the WQEs held in the decoder and
+  // the FIFO have reached the lane queues, because they passed the peer check
+  // before it. A counted WQE moves to the FIFO count when pushed, since a
+  // failed WQE behind it can leave first.
   reg  [2:0] drain_dec_reg;
   reg  [1:0] drain_app_reg;
   wire [2:0] drain_dec_base = peer_down_valid ? dec_in_flight : drain_dec_reg;
