@@ -227,8 +227,8 @@ module mr_issue_window #(
   // the FIFO have reached the lane queues, because they passed the peer check
   // before it. A counted WQE moves to the FIFO count when pushed, since a
   // failed WQE behind it can leave first.
-  reg  [2:0] drain_dec_reg;
-  reg  [1:0] drain_app_reg;
+  reg [2:0] drain_dec_reg;
+  reg [1:0] drain_app_reg;
   wire [2:0] drain_dec_base = peer_down_valid ? dec_in_flight : drain_dec_reg;
   wire [1:0] drain_app_base = peer_down_valid ? app_fifo_count : drain_app_reg;
   wire drain_dec_leave = dec_accept && (drain_dec_base != 3'd0);
