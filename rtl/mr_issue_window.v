@@ -52,6 +52,11 @@ module mr_issue_window #(
     // Atomic sequence gate
     input wire atomic_commit,
 
+    // Peers leaving DOWN wait for the WQEs that passed the peer check before it
+    input  wire [2:0] dec_in_flight,
+    input  wire       peer_down_valid,
+    output wire       down_drain,
+
     output wire window_idle
 );
   `include "mr_defs.vh"
@@ -188,6 +193,15 @@ module mr_issue_window #(
 
   // Append queue
   wire [MR_ASEQ_W-1:0] app_aseq = dec_atomic ? aseq_reg : {MR_ASEQ_W{1'b0}};
+  wire [APP_W-1:0] dispatch_data = {
+    s_dec_slot, s_dec_dest, s_dec_opcode, s_dec_length, dec_epoch, app_aseq
+  };
+
+  // Bypass the FIFO while it is empty. m_app_ready comes from registers, so
+  // the bypass adds no path back to the decoder.
+  wire app_fifo_valid;
+  wire app_fifo_push = dec_dispatch && (app_fifo_valid || !m_app_ready);
+  wire app_fifo_pop = app_fifo_valid && m_app_ready;
 
   mr_fifo #(
       .WIDTH (APP_W),
@@ -196,16 +210,42 @@ module mr_issue_window #(
   ) u_app_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(dec_dispatch),
+      .s_valid(app_fifo_push),
       .s_ready(app_fifo_ready),
-      .s_data({s_dec_slot, s_dec_dest, s_dec_opcode, s_dec_length, dec_epoch, app_aseq}),
-      .m_valid(m_app_valid),
+      .s_data(dispatch_data),
+      .m_valid(app_fifo_valid),
       .m_ready(m_app_ready),
       .m_data(app_fifo_data),
       .count(app_fifo_count)
   );
 
-  assign {m_app_slot, m_app_peer, m_app_opcode, m_app_length, m_app_epoch, m_app_aseq} = app_fifo_data;
+  assign m_app_valid = app_fifo_valid || dec_dispatch;
+  assign {m_app_slot, m_app_peer, m_app_opcode, m_app_length, m_app_epoch, m_app_aseq} =
+      app_fifo_valid ? app_fifo_data : dispatch_data;
+
+  // Hold every peer busy after a DOWN until the WQEs held in the decoder and
+  // the FIFO have reached the lane queues, because they passed the peer check
+  // before it. A counted WQE moves to the FIFO count when pushed, since a
+  // failed WQE behind it can leave first.
+  reg [2:0] drain_dec_reg;
+  reg [1:0] drain_app_reg;
+  wire [2:0] drain_dec_base = peer_down_valid ? dec_in_flight : drain_dec_reg;
+  wire [1:0] drain_app_base = peer_down_valid ? app_fifo_count : drain_app_reg;
+  wire drain_dec_leave = dec_accept && (drain_dec_base != 3'd0);
+  wire drain_app_in = drain_dec_leave && app_fifo_push;
+  wire drain_app_out = app_fifo_pop && (drain_app_base != 2'd0);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drain_dec_reg <= 3'd0;
+      drain_app_reg <= 2'd0;
+    end else begin
+      drain_dec_reg <= drain_dec_base - {2'd0, drain_dec_leave};
+      drain_app_reg <= drain_app_base + {1'b0, drain_app_in} - {1'b0, drain_app_out};
+    end
+  end
+
+  assign down_drain = peer_down_valid || (drain_dec_reg != 3'd0) || (drain_app_reg != 2'd0);
 
   // Epoch status
   assign epoch_cur = epoch_cur_reg;
