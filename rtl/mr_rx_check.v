@@ -5,7 +5,7 @@ module mr_rx_check #(
     parameter integer NUM_PORTS = 1,
     parameter integer LANE = 0,
     parameter integer BEAT_W = 7,
-    parameter integer DESC_W = 150
+    parameter integer DESC_W = 158
 ) (
     input wire clk,
     input wire rst,
@@ -236,6 +236,7 @@ module mr_rx_check #(
   reg [BEAT_W-1:0] e2_rows_reg;
   reg [       1:0] e2_type_reg;
   reg [       7:0] e2_src_reg;
+  reg [       7:0] e2_epoch_reg;
   reg [      23:0] e2_psn_reg;
   reg [      23:0] e2_ack_psn_reg;
   reg [      63:0] e2_sack_reg;
@@ -256,6 +257,7 @@ module mr_rx_check #(
     e2_rows_reg <= e1_beat_reg;
     e2_type_reg <= h_type[1:0];
     e2_src_reg <= h_src;
+    e2_epoch_reg <= h_epoch;
     e2_psn_reg <= h_psn;
     e2_ack_psn_reg <= h_ack_psn;
     e2_sack_reg <= h_sack;
@@ -272,6 +274,7 @@ module mr_rx_check #(
   reg [BEAT_W-1:0] e3_rows_reg;
   reg [       1:0] e3_type_reg;
   reg [       7:0] e3_src_reg;
+  reg [       7:0] e3_epoch_reg;
   reg [      23:0] e3_psn_reg;
   reg [      23:0] e3_ack_psn_reg;
   reg [      63:0] e3_sack_reg;
@@ -301,6 +304,7 @@ module mr_rx_check #(
     e3_rows_reg <= e2_rows_reg;
     e3_type_reg <= e2_type_reg;
     e3_src_reg <= e2_src_reg;
+    e3_epoch_reg <= e2_epoch_reg;
     e3_psn_reg <= e2_psn_reg;
     e3_ack_psn_reg <= e2_ack_psn_reg;
     e3_sack_reg <= e2_sack_reg;
@@ -337,6 +341,7 @@ module mr_rx_check #(
   reg [BEAT_W-1:0] e4_rows_reg;
   reg [1:0] e4_type_reg;
   reg [7:0] e4_src_reg;
+  reg [7:0] e4_epoch_reg;
   reg [23:0] e4_psn_reg;
   reg [23:0] e4_ack_psn_reg;
   reg [63:0] e4_sack_reg;
@@ -369,6 +374,7 @@ module mr_rx_check #(
     e4_rows_reg <= e3_rows_reg;
     e4_type_reg <= e3_type_reg;
     e4_src_reg <= e3_src_reg;
+    e4_epoch_reg <= e3_epoch_reg;
     e4_psn_reg <= e3_psn_reg;
     e4_ack_psn_reg <= e3_ack_psn_reg;
     e4_sack_reg <= e3_sack_reg;
@@ -422,6 +428,7 @@ module mr_rx_check #(
       e4_throttle_reg,
       e4_records_reg,
       e4_body_reg,
+      e4_epoch_reg,
       e4_rows_reg
     };
     e5_rows_reg <= e4_rows_reg;

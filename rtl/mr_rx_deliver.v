@@ -1,13 +1,18 @@
 // RX delivery of committed frames
 module mr_rx_deliver #(
     parameter integer DATA_W = 512,
+    parameter integer NUM_PEERS = 32,
     parameter integer PTR_W = 9,
     parameter integer BEAT_W = 7,
     parameter integer CF_ADDR_W = 5,
-    parameter integer CF_W = 143 + BEAT_W
+    parameter integer CF_W = 151 + BEAT_W
 ) (
     input wire clk,
     input wire rst,
+
+    input wire [  NUM_PEERS-1:0] peer_up,
+    input wire [8*NUM_PEERS-1:0] peer_epoch,
+    input wire                   drop_hold,
 
     // Committed frames from the checks
     input  wire               s_commit_valid,
@@ -138,6 +143,7 @@ module mr_rx_deliver #(
   wire                cf_throttle = cf_data[CF_W-123];
   wire [         6:0] cf_records = cf_data[CF_W-124-:7];
   wire [        12:0] cf_bytes = cf_data[CF_W-131-:13];
+  wire [         7:0] cf_epoch = cf_data[BEAT_W+:8];
   wire [  BEAT_W-1:0] cf_rows = cf_data[BEAT_W-1:0];
 
   reg                 ack_done_reg;
@@ -149,9 +155,26 @@ module mr_rx_deliver #(
   wire                cls_pop;
   wire                rchk_pop;
 
-  assign m_ack_valid = cf_valid && !ack_done_reg;
-  assign m_cls_valid = cf_valid && (cf_type == TYPE_REQ) && !chk_done_reg && (cls_out_reg != RES_DEPTH_B);
-  assign m_rchk_valid = cf_valid && (cf_type == TYPE_RESP) && !chk_done_reg &&
+  // Check the source again before the frame is first offered, as it may
+  // have gone DOWN and UP while the frame waited. Once offered, the frame
+  // goes on, so that no valid falls before its ready. A dropped frame leaves
+  // only in a cycle in which the checks drop none, so that the two never
+  // share a counter bit.
+  localparam integer SRC_W = (NUM_PEERS > 1) ? $clog2(NUM_PEERS) : 1;
+
+  reg offered_reg;
+
+  wire [SRC_W-1:0] cf_src_idx = cf_src[SRC_W-1:0];
+  wire cf_peer_up = peer_up[cf_src_idx];
+  wire cf_epoch_ok = (cf_epoch == peer_epoch[cf_src_idx*8+:8]);
+  wire cf_stale = !cf_peer_up || !cf_epoch_ok;
+  wire cf_drop = cf_stale && !offered_reg;
+  wire stale_drop = cf_valid && cf_drop && !drop_hold;
+
+  assign m_ack_valid = cf_valid && !cf_drop && !ack_done_reg;
+  assign m_cls_valid = cf_valid && !cf_drop && (cf_type == TYPE_REQ) && !chk_done_reg &&
+      (cls_out_reg != RES_DEPTH_B);
+  assign m_rchk_valid = cf_valid && !cf_drop && (cf_type == TYPE_RESP) && !chk_done_reg &&
       (rchk_out_reg != RES_DEPTH_B);
 
   wire ack_fire = m_ack_valid && m_ack_ready;
@@ -160,7 +183,17 @@ module mr_rx_deliver #(
   wire ack_ok = ack_done_reg || ack_fire;
   wire chk_ok = (cf_type == TYPE_ACK) || chk_done_reg || cls_fire || rchk_fire;
 
-  assign cf_pop = cf_valid && ack_ok && chk_ok && pf_ready;
+  assign cf_pop = cf_valid && (cf_drop ? stale_drop : (ack_ok && chk_ok)) && pf_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      offered_reg <= 1'b0;
+    end else if (cf_pop) begin
+      offered_reg <= 1'b0;
+    end else if (m_ack_valid || m_cls_valid || m_rchk_valid) begin
+      offered_reg <= 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -236,8 +269,10 @@ module mr_rx_deliver #(
       .count(rchk_res_count)
   );
 
-  // Queue frames waiting for their result
+  // Queue frames waiting for their result, a stale frame as an ACK to skip
   localparam integer PF_W = 2 + 8 + 24 + 7 + 13 + BEAT_W;
+
+  wire [        1:0] pf_push_type = cf_drop ? TYPE_ACK : cf_type;
 
   wire               pf_valid;
   wire               pf_pop;
@@ -253,7 +288,7 @@ module mr_rx_deliver #(
       .rst(rst),
       .s_valid(cf_pop),
       .s_ready(pf_ready),
-      .s_data({cf_type, cf_src, cf_psn, cf_records, cf_bytes, cf_rows}),
+      .s_data({pf_push_type, cf_src, cf_psn, cf_records, cf_bytes, cf_rows}),
       .m_valid(pf_valid),
       .m_ready(pf_pop),
       .m_data(pf_data),
@@ -422,13 +457,24 @@ module mr_rx_deliver #(
   end
 
 
-  assign cnt_inc = cls_cnt;
+  // Count stale frames
+  reg [31:0] stale_cnt;
+
+  always @* begin
+    stale_cnt = 32'd0;
+    if (cf_pop && cf_drop) begin
+      if (!cf_peer_up) stale_cnt[MR_CNT_RX_PEER_DOWN] = 1'b1;
+      else stale_cnt[MR_CNT_RX_BAD_EPOCH] = 1'b1;
+    end
+  end
+
+  assign cnt_inc = cls_cnt | stale_cnt;
   assign commit_count = cf_count;
   assign idle = !cf_valid && !pf_valid && !out_valid_reg && reader_idle && !rd_issued_reg &&
       !rd_pending_reg && !bf_valid;
 
   // Mark FIFO status unused
-  wire unused_bits = ^{cls_res_ready, rchk_res_ready, cls_res_count, rchk_res_count, pf_count,
-      bf_ready, cf_ready};
+  wire unused_bits = ^{cf_src[7:SRC_W], cls_res_ready, rchk_res_ready, cls_res_count,
+      rchk_res_count, pf_count, bf_ready, cf_ready};
 
 endmodule

@@ -190,7 +190,7 @@ module mr_rx_parser #(
   );
 
   // Check the header, lengths and records
-  localparam integer CF_W = 2 + 8 + 24 + 24 + 64 + 1 + 7 + 13 + BEAT_W;
+  localparam integer CF_W = 2 + 8 + 24 + 24 + 64 + 1 + 7 + 13 + 8 + BEAT_W;
 
   wire              verdict_valid;
   wire              verdict_commit;
@@ -284,6 +284,7 @@ module mr_rx_parser #(
 
   mr_rx_deliver #(
       .DATA_W(DATA_W),
+      .NUM_PEERS(NUM_PEERS),
       .PTR_W(PTR_W),
       .BEAT_W(BEAT_W),
       .CF_ADDR_W(CF_ADDR_W),
@@ -291,6 +292,9 @@ module mr_rx_parser #(
   ) u_deliver (
       .clk(clk),
       .rst(rst),
+      .peer_up(peer_up),
+      .peer_epoch(peer_epoch),
+      .drop_hold(frame_drop),
       .s_commit_valid(frame_commit),
       .s_commit_desc(verdict_desc),
       .commit_count(commit_count),
