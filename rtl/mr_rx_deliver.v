@@ -155,43 +155,46 @@ module mr_rx_deliver #(
   wire                cls_pop;
   wire                rchk_pop;
 
-  // Check the source again before the frame is first offered, as it may
-  // have gone DOWN and UP while the frame waited. Once offered, the frame
-  // goes on, so that no valid falls before its ready. A dropped frame leaves
-  // only in a cycle in which the checks drop none, so that the two never
-  // share a counter bit.
+  // Check the source again before each step, as it may have gone DOWN and
+  // UP while the frame waited. A stale frame skips the steps not yet offered
+  // and is dropped unless its window or RESP check was asked. An offered
+  // step stays offered until taken, so that no valid falls before its ready.
   localparam integer SRC_W = (NUM_PEERS > 1) ? $clog2(NUM_PEERS) : 1;
 
-  reg offered_reg;
+  reg ack_wait_reg;
+  reg chk_wait_reg;
 
   wire [SRC_W-1:0] cf_src_idx = cf_src[SRC_W-1:0];
   wire cf_peer_up = peer_up[cf_src_idx];
   wire cf_epoch_ok = (cf_epoch == peer_epoch[cf_src_idx*8+:8]);
   wire cf_stale = !cf_peer_up || !cf_epoch_ok;
-  wire cf_drop = cf_stale && !offered_reg;
-  wire stale_drop = cf_valid && cf_drop && !drop_hold;
+  wire ack_skip = cf_stale && !ack_wait_reg;
+  wire chk_skip = cf_stale && !chk_wait_reg && !chk_done_reg;
+  wire cf_drop = (cf_type == TYPE_ACK) ? (ack_skip && !ack_done_reg) : chk_skip;
 
-  assign m_ack_valid = cf_valid && !cf_drop && !ack_done_reg;
-  assign m_cls_valid = cf_valid && !cf_drop && (cf_type == TYPE_REQ) && !chk_done_reg &&
+  assign m_ack_valid = cf_valid && !ack_skip && !ack_done_reg;
+  assign m_cls_valid = cf_valid && !chk_skip && (cf_type == TYPE_REQ) && !chk_done_reg &&
       (cls_out_reg != RES_DEPTH_B);
-  assign m_rchk_valid = cf_valid && !cf_drop && (cf_type == TYPE_RESP) && !chk_done_reg &&
+  assign m_rchk_valid = cf_valid && !chk_skip && (cf_type == TYPE_RESP) && !chk_done_reg &&
       (rchk_out_reg != RES_DEPTH_B);
 
   wire ack_fire = m_ack_valid && m_ack_ready;
   wire cls_fire = m_cls_valid && m_cls_ready;
   wire rchk_fire = m_rchk_valid && m_rchk_ready;
-  wire ack_ok = ack_done_reg || ack_fire;
-  wire chk_ok = (cf_type == TYPE_ACK) || chk_done_reg || cls_fire || rchk_fire;
+  wire ack_ok = ack_done_reg || ack_fire || ack_skip;
+  wire chk_ok = (cf_type == TYPE_ACK) || chk_done_reg || cls_fire || rchk_fire || chk_skip;
 
-  assign cf_pop = cf_valid && (cf_drop ? stale_drop : (ack_ok && chk_ok)) && pf_ready;
+  // Hold a dropped frame while the checks drop one, so that the two never
+  // set a counter bit in the same cycle
+  assign cf_pop = cf_valid && ack_ok && chk_ok && pf_ready && !(cf_drop && drop_hold);
 
   always @(posedge clk) begin
-    if (rst) begin
-      offered_reg <= 1'b0;
-    end else if (cf_pop) begin
-      offered_reg <= 1'b0;
-    end else if (m_ack_valid || m_cls_valid || m_rchk_valid) begin
-      offered_reg <= 1'b1;
+    if (rst || cf_pop) begin
+      ack_wait_reg <= 1'b0;
+      chk_wait_reg <= 1'b0;
+    end else begin
+      ack_wait_reg <= m_ack_valid && !m_ack_ready;
+      chk_wait_reg <= (m_cls_valid && !m_cls_ready) || (m_rchk_valid && !m_rchk_ready);
     end
   end
 
