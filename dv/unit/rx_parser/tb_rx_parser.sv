@@ -376,7 +376,7 @@ module tb_rx_parser #(
   int ready_mode = 0;
   function automatic bit pick_ready();
     if (ready_mode == 1) return 1'b1;
-    if (ready_mode == 2) return 1'b0;
+    if (ready_mode >= 2) return 1'b0;
     return $urandom_range(0, 3) != 0;
   endfunction
 
@@ -607,6 +607,37 @@ module tb_rx_parser #(
     end
     $display("rx_parser: %s done, %0d checks, %0d errors", name, checks, errors);
   endtask
+
+  // Take back the outputs of a frame that the parser drops after its checks
+  function automatic void take_back(ref frame_t q[$], input frame_t fr);
+    int at[$] = q.find_first_index(x) with (x == fr);
+    if (at.size() > 0) q.delete(at[0]);
+  endfunction
+
+  function automatic void forget(frame_t fr, int reason);
+    take_back(ack_q, fr);
+    take_back(cls_q, fr);
+    take_back(rchk_q, fr);
+    take_back(req_q, fr);
+    take_back(resp_q, fr);
+    take_back(req_body_q, fr);
+    take_back(resp_body_q, fr);
+    cnt_exp[reason]++;
+  endfunction
+
+  // Drop the waiting frames of a source whose window or RESP check, or for an
+  // ACK frame whose ACK fields, have not been taken
+  function automatic int forget_stale(int src, int reason);
+    frame_t stale_q[$];
+    foreach (cls_q[i]) if (cls_q[i].data[44] == src) stale_q.push_back(cls_q[i]);
+    foreach (rchk_q[i]) if (rchk_q[i].data[44] == src) stale_q.push_back(rchk_q[i]);
+    foreach (ack_q[i]) begin
+      if (ack_q[i].data[44] == src && (ack_q[i].data[42] & 15) == FT_ACK)
+        stale_q.push_back(ack_q[i]);
+    end
+    foreach (stale_q[i]) forget(stale_q[i], reason);
+    return stale_q.size();
+  endfunction
 
   function automatic frame_t good(int ftype, int src, int psn, int nrec = 3);
     frame_t fr = new();
@@ -961,6 +992,63 @@ module tb_rx_parser #(
     end
     send_all();
     drain_and_check("random");
+
+    // Let frames wait while their sources go DOWN or change epoch. With every
+    // consumer held, the head frame has offered its steps and goes on. With
+    // the window and RESP checks taking requests, frames wait behind eight
+    // unanswered checks, and the head has sent its ACK fields alone. Every
+    // consumer is held while the sources change.
+    $display("rx_parser: sources change while frames wait");
+    gap_percent = 0;
+    for (int round = 0; round < 2; round++) begin
+      int kept_src = on_lane(2);
+      int epoch_src = on_lane(4 + 4 * round);
+      int down_src = on_lane(6 + 4 * round);
+      ready_mode = 3 - round;
+      for (int i = 0; i < 1 + 8 * round; i++) push(good(FT_REQ, kept_src, 600 + i, 1));
+      for (int i = 0; i < 3; i++) begin
+        push(good(FT_REQ, epoch_src, 610 + i, 2));
+        push(good(FT_RESP, down_src, 620 + i, 1));
+        push(good(FT_ACK, epoch_src, 0, 0));
+        push(good(FT_REQ, kept_src, 630 + i, 1));
+        push(good(FT_RESP, kept_src, 640 + i, 2));
+        push(good(FT_ACK, down_src, 0, 0));
+      end
+      foreach (sent_q[i]) begin
+        checks++;
+        if (sent_q[i].reason != PASS) fail($sformatf("waiting frame %0d fails the model", i));
+      end
+      send_all();
+      repeat (100) @(posedge clk);
+      checks++;
+      if (!ack_valid && round == 0) fail("no frame offered while the consumers wait");
+      if (round == 1) begin
+        int head_ack[$];
+        checks++;
+        if (cls_q.size() == 0 || cls_q[0].data[44] != epoch_src)
+          fail("the head frame is not the first waiting frame of the changed source");
+        head_ack = ack_q.find_first_index(x) with (x == cls_q[0]);
+        checks++;
+        if (head_ack.size() != 0) fail("the head frame has not sent its ACK fields");
+      end
+      ready_mode = 3;
+      repeat (2) @(posedge clk);
+      peer_up[down_src] = 1'b0;
+      peer_epoch[8*epoch_src+:8] = epoch_of(epoch_src) + 8'd1;
+      repeat (20) @(posedge clk);
+      begin
+        int epoch_drops = forget_stale(epoch_src, C_BAD_EPOCH);
+        int down_drops = forget_stale(down_src, C_PEER_DOWN);
+        $display("rx_parser: round %0d expects %0d epoch and %0d DOWN drops", round, epoch_drops,
+                 down_drops);
+        checks++;
+        if (epoch_drops < 5 || down_drops < 6) fail("too few frames left waiting");
+      end
+      ready_mode = 0;
+      drain_and_check($sformatf("sources change, round %0d", round));
+      peer_up[down_src] = 1'b1;
+      peer_epoch[8*epoch_src+:8] = epoch_of(epoch_src);
+    end
 
     checks++;
     if (errors == 0 && checks > 0) $display("TEST PASSED");
