@@ -95,6 +95,9 @@ Each lane gathers its events into a 64-bit ``cnt_inc`` and six 13-bit
 Unit                       Events
 =========================  ====================================================
 ``mr_rx_check``            receive drops and RX_FRAMES, from stage e5
+``mr_rx_deliver``          window results, and RX_PEER_DOWN or RX_BAD_EPOCH of
+                           a stored frame dropped by the second source check,
+                           both registered in ``mr_rx_parser``
 ``mr_rx_parser``           RX_REQ, RX_RESP, RX_ACK, RX_THROTTLE and the length
                            of each accepted frame, a cycle after the verdict,
                            in the same cycle as RX_FRAMES
@@ -488,6 +491,9 @@ Writes each frame into a buffer of ``RX_BUF_BYTES`` while checking it, and
 after the last beat commits or drops it as doc/interface.rst describes, with
 one ``cnt_inc`` bit per reason. For a committed frame it then:
 
+* checks again, before each of the steps below, that the source is UP and
+  that the frame's epoch equals the peer entry's, and otherwise skips the
+  step and drops the frame (RX_PEER_DOWN or RX_BAD_EPOCH),
 * sends the ACK fields to reliability on ``m_ack_*`` (every frame type),
 * for a REQ, asks the receive window on ``m_cls_*`` and keeps the frame if
   the result is accept (``m_req_dup`` = 0) or duplicate (``m_req_dup`` = 1),
@@ -514,8 +520,9 @@ Module                 Contents
 ``mr_rx_check``        header beat, IPv4 checksum, field and length checks,
                        and the verdict of each frame
 ``mr_rx_walk``         record walk of the body
-``mr_rx_deliver``      committed frame queue, window and RESP checks, and
-                       the output of descriptors and bodies
+``mr_rx_deliver``      committed frame queue, second source check, window
+                       and RESP checks, and the output of descriptors and
+                       bodies
 =====================  =====================================================
 
 The header beat is held in ``mr_rx_check`` as it arrives, and its ten IPv4
@@ -551,6 +558,16 @@ is written. A drop moves the write pointer back to the commit pointer, which
 frees the frame's rows, and a commit moves the commit pointer over them and
 queues the frame's descriptor for ``mr_rx_deliver``. Nothing else sees a
 frame before its commit.
+
+The descriptor of a committed frame carries its epoch. ``mr_rx_deliver``
+compares it with the source's entry at the head of the committed frame
+queue, whose output is a register, so the check adds one 8-bit compare
+behind the peer select and no cycle. A step whose valid is already high
+stays offered until its ready, even when the source changes meanwhile. A
+frame whose window or RESP check has been asked goes on, so that its result
+keeps its frame. Otherwise a stale frame passes the result queue as an ACK,
+which skips its rows. It leaves only in a cycle in which ``mr_rx_check``
+drops no frame, so that the two never set the same counter bit together.
 
 ``mr_rx_walk`` reads the body from the first stage of the delay line. It
 sizes every 16-byte granule as if it held a record header (the header and

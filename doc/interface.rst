@@ -904,6 +904,18 @@ answered). The frame buffer holds at least two frames of the largest size.
 When it is full, ``s_axis_rx_tready`` is held low. It drains into memory
 writes alone and never waits on TX.
 
+A frame that passed can wait in the frame buffer while its source goes DOWN
+and UP again, because stored frames do not keep a peer busy. The source is
+therefore checked again before each step that acts on the frame (sending its
+ACK fields, and the window check of a REQ or the RESP check of a RESP). The
+source must still be UP, and the frame's epoch must equal the peer entry's
+current epoch, or the step is skipped. A frame whose window or RESP check is
+skipped, or an ACK frame whose ACK fields are skipped, is dropped with no
+other effect and counted in RX_PEER_DOWN or RX_BAD_EPOCH. Such a frame is
+counted both there and in RX_FRAMES (and in RX_REQ, RX_RESP or RX_ACK). A
+step that has been offered is completed, and a frame whose window or RESP
+check has been asked goes on to the end.
+
 Two ports
 ~~~~~~~~~
 
