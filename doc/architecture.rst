@@ -567,7 +567,8 @@ stays offered until its ready, even when the source changes meanwhile. A
 frame whose window or RESP check has been asked goes on, so that its result
 keeps its frame. Otherwise a stale frame passes the result queue as an ACK,
 which skips its rows. It leaves only in a cycle in which ``mr_rx_check``
-drops no frame, so that the two never set the same counter bit together.
+gives no verdict, so that the counters see at most one frame outcome a
+cycle.
 
 ``mr_rx_walk`` reads the body from the first stage of the delay line. It
 sizes every 16-byte granule as if it held a record header (the header and

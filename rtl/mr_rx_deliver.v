@@ -184,8 +184,8 @@ module mr_rx_deliver #(
   wire ack_ok = ack_done_reg || ack_fire || ack_skip;
   wire chk_ok = (cf_type == TYPE_ACK) || chk_done_reg || cls_fire || rchk_fire || chk_skip;
 
-  // Hold a dropped frame while the checks drop one, so that the two never
-  // set a counter bit in the same cycle
+  // Hold a dropped frame while the checks give a verdict, so that the
+  // counters see at most one frame outcome a cycle
   assign cf_pop = cf_valid && ack_ok && chk_ok && pf_ready && !(cf_drop && drop_hold);
 
   always @(posedge clk) begin

@@ -294,7 +294,7 @@ module mr_rx_parser #(
       .rst(rst),
       .peer_up(peer_up),
       .peer_epoch(peer_epoch),
-      .drop_hold(frame_drop),
+      .drop_hold(verdict_valid),
       .s_commit_valid(frame_commit),
       .s_commit_desc(verdict_desc),
       .commit_count(commit_count),
