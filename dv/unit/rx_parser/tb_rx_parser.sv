@@ -1044,7 +1044,20 @@ module tb_rx_parser #(
         checks++;
         if (epoch_drops < 5 || down_drops < 6) fail("too few frames left waiting");
       end
+
+      // Send minimum frames as the consumers run again, so that verdicts meet
+      // the drops of waiting frames
+      for (int i = 0; i < 24; i++) begin
+        fr = good(FT_ACK, kept_src, 0, 0);
+        if (i % 3 == 2) fr.data[46] ^= 8'h01;
+        push(fr);
+      end
+      fork
+        send_all();
+      join_none
+      repeat (8) @(posedge clk);
       ready_mode = 0;
+      wait fork;
       drain_and_check($sformatf("sources change, round %0d", round));
       peer_up[down_src] = 1'b1;
       peer_epoch[8*epoch_src+:8] = epoch_of(epoch_src);
