@@ -262,21 +262,28 @@ Index  Name                  Counts
 60–61  RX_ACK_BYTES          bytes of ACK and NAK frames accepted (64 bits)
 =====  ====================  ======================================================
 
-In this release the register file has all 64 indexes, but only counters 0
-to 17, 20 to 29, 32 to 40 and 43 count. Counters 18, 19, 30, 31, 41, 42
-and 44 to 61 stay at zero, because NAKs, the second port, the split of
-RX_BAD_ACK and of RETRANSMITS, the throttle counts, the counts by frame type
-and the byte counts are not reported to the register file yet.
-RETRY_LIMIT counts every destination that the hardware takes DOWN, which
-only the retry limit does while NAKs are not built.
+In this release every counter counts except 18, 19 and 44, which stay at
+zero because NAKs and the second port are not built. RETRY_LIMIT counts
+every destination that the hardware takes DOWN, which only the retry limit
+does while NAKs are not built.
 
 Frame bytes are counted as they cross the stream port, from the destination
 MAC address to the last payload byte. A frame is counted as sent when the MAC
 takes its last beat, and as accepted when it passes the receive checks
 (RX_FRAMES), before the PSN window or any later step decides what to do with
-it. RX_FRAMES equals RX_REQ + RX_RESP + RX_ACK, and RETRANSMITS equals
-RETX_TIMEOUT + RETX_SACK. WQE_ERRORS equals the sum of counters 32 to 40. In the large build every
-counter counts the events of both ports, so it can rise by two in a cycle.
+it. TX_THROTTLE and RX_THROTTLE count frames of every type. RX_FRAMES equals
+RX_REQ + RX_RESP + RX_ACK, and WQE_ERRORS equals the sum of counters 32 to
+40. RX_BAD_ACK equals RX_ACK_UNSENT + RX_ACK_RETIRED plus the frames counted
+for a SACK bit at or above the sent PSN.
+
+RETX_TIMEOUT and RETX_SACK count a frame when the reliability engine hands
+it on to be sent again, and RETRANSMITS counts it when the MAC takes its
+first beat. Their sum therefore leads RETRANSMITS while such a frame waits,
+and it stays above RETRANSMITS when the destination leaves UP before the
+frame is sent, because the frame is then dropped. While the engine is idle
+and no destination has left UP, RETRANSMITS equals RETX_TIMEOUT + RETX_SACK.
+In the large build every counter counts the events of both ports, so it can
+rise by two in a cycle.
 
 Interrupt
 ~~~~~~~~~
@@ -326,8 +333,11 @@ the peer is brought UP. A peer is quiet when the requester has no frame
 descriptor for it in the answered state, the responder holds no REQ frame
 from it (accepted or duplicate) that has not completed, no RESP job or RESP
 frame to it is queued or being built, and TX holds no frame or payload read
-for it. A pending request to leave DOWN is replaced by a later
-write, and software polls STATE to see it take effect.
+for it. A WQE that passed the peer check before the DOWN and has not yet
+reached the peer's queue also keeps the peer from being quiet, so that it
+completes with PEER_DOWN and is never sent in the next session. A pending
+request to leave DOWN is replaced by a later write, and software polls STATE
+to see it take effect.
 
 Effects of DOWN (a WQE that the decoder sees while its peer goes DOWN may
 complete with DEST_NOT_UP or PEER_DOWN):
@@ -525,7 +535,9 @@ Offset   Bytes  Field
                 NAK, the refused PSN
 51       3      ACK PSN: every REQ PSN from the destination below it is completed
 54       8      SACK bitmap: bit i (bit 0 in byte 61) set when PSN ACK PSN + 1 + i
-                is completed
+                is completed, the frame at the ACK PSN has not been received,
+                and no PSN between the two has been received and not yet
+                completed
 62       1      record count, 0 to 64
 63       1      NAK record index: in a NAK frame the first refused record, else 0
 =======  =====  ======================================================================
@@ -600,8 +612,8 @@ frame if an ACK is waiting, otherwise a RESP frame if one is waiting,
 otherwise a REQ frame. A frame that has started is never interrupted, and the
 frames of one class leave in the order they were offered to TX.
 
-An ACK request reaches TX in the cycle after the receive window has moved its
-ACK PSN over the frame that completed at the responder (``ack_req_valid`` of
+An ACK request reaches TX once the ACK state that the receive window gives
+TX covers the frame that completed at the responder (``ack_req_valid`` of
 the TX arbiter). Count the cycles from that cycle to the cycle in which the
 MAC takes the first beat of the next ACK frame, leaving out every cycle in
 which ``tvalid`` is high and ``tready`` low. The count is at most R + 4,
@@ -669,10 +681,13 @@ WQEs complete with PEER_DOWN, and its answered frames finish normally.
 An ACK that passes the range check and has a non-zero SACK bitmap starts a
 fast retransmission. Every open frame below the sent PSN, from the ACK PSN
 up to the PSN of the highest set SACK bit, whose own bit is clear is sent
-again at once, the frame at the ACK PSN included. A destination starts at
-most one fast retransmission in any RTO cycles, and a fast retransmission
-does not change the retry count. Every retransmitted frame is counted in
-RETRANSMITS when it is sent.
+again at once, the frame at the ACK PSN included. By the rule of the SACK
+field, the responder had not received any of these frames when it took the
+ACK state that the frame carries, so a frame that completes late at the
+responder is not sent again. A destination starts at most one fast
+retransmission in any RTO cycles, and a fast retransmission does not change
+the retry count. Every retransmitted frame is counted in RETRANSMITS when it
+is sent.
 
 A retransmitted frame has priority over new REQ frames that the packer has
 not yet offered to TX, and comes after ACK and RESP frames. Up to four new
@@ -896,6 +911,18 @@ answered). The frame buffer holds at least two frames of the largest size.
 When it is full, ``s_axis_rx_tready`` is held low. It drains into memory
 writes alone and never waits on TX.
 
+A frame that passed can wait in the frame buffer while its source goes DOWN
+and UP again, because stored frames do not keep a peer busy. The source is
+therefore checked again before each step that acts on the frame (sending its
+ACK fields, and the window check of a REQ or the RESP check of a RESP). The
+source must still be UP, and the frame's epoch must equal the peer entry's
+current epoch, or the step is skipped. A frame whose window or RESP check is
+skipped, or an ACK frame whose ACK fields are skipped, is dropped with no
+other effect and counted in RX_PEER_DOWN or RX_BAD_EPOCH. Such a frame is
+counted both there and in RX_FRAMES (and in RX_REQ, RX_RESP or RX_ACK). A
+step that has been offered is completed, and a frame whose window or RESP
+check has been asked goes on to the end.
+
 Two ports
 ~~~~~~~~~
 
@@ -1021,7 +1048,9 @@ each way that lose, duplicate and reorder. The requester forms a PUT, a FADD
 and a fenced PUT, and after both ends reopen the link with a new epoch a
 second FADD. The fence also waits for a frame of the earlier fence epoch at
 another destination, which retires at any time, so a formed frame can wait
-at the base PSN without being sent.
+at the base PSN without being sent. The responder completes the frames it
+has accepted in any order, and sets the SACK bit by the rule of the SACK
+field in Frame format.
 
 The requester follows the rules of Retransmission and Credit window above.
 A frame takes its PSN when it is formed and is sent later, in PSN order, so
@@ -1044,9 +1073,11 @@ frame at its ACK PSN again. The model checks that:
   stay in order,
 * the responder's received bits and ACK PSN, and every ACK PSN and SACK bit
   in flight, name only sent PSNs,
+* a fast retransmission sends only a frame that the responder had not
+  received when it built the ACK,
 * the work can always complete.
 
-It explores 475,972 states in about a minute and found no error. With the
+It explores 584,212 states in one to two minutes and found no error. With the
 retry limit taken out, a destination never goes DOWN, and every frame can
 still complete normally. Variants with one rule removed each fail, which
 shows that the rules above are needed (``model/variants.sh`` runs them):
@@ -1066,7 +1097,9 @@ shows that the rules above are needed (``model/variants.sh`` runs them):
 * clearing the deadline when the oldest frame retires, while a later sent
   frame is unretired, leaves a lost frame unsent forever,
 * completing answered frames when the destination goes DOWN lands RESP data
-  after its completion.
+  after its completion,
+* setting the SACK bit of a completed frame while the frame at the ACK PSN
+  still executes sends that frame again, although the responder holds it.
 
 Bounding ACK PSNs and SACK bits by the sent PSN, instead of the next PSN,
 changes nothing in the model. A responder acknowledges only frames it has
@@ -1087,8 +1120,8 @@ Writing the model settled these rules:
 The model leaves out several records per frame, the response credit, the
 key checks and NAKs, DOWN requested by software in mid-operation, the order
 of retransmissions behind new frames in TX, and all timing (RTO, the timer
-resolution and the spacing of fast retransmissions). It needs about a
-minute on two threads with channels of two messages. With three messages
+resolution and the spacing of fast retransmissions). It needs one to two
+minutes with channels of two messages. With three messages
 each way it had not finished after five minutes.
 
 A second model (``model/mr_rx_pipeline.m``) follows one source's receive

@@ -88,7 +88,12 @@ module mr_rx_parser #(
 
     output wire        throttle,
     output wire        rx_idle,
-    output wire [31:0] cnt_inc
+    output wire [31:0] cnt_inc,
+    output wire        cnt_rx_req,
+    output wire        cnt_rx_resp,
+    output wire        cnt_rx_ack,
+    output wire        cnt_rx_throttle,
+    output wire [12:0] cnt_rx_bytes
 );
   `include "mr_defs.vh"
 
@@ -203,13 +208,16 @@ module mr_rx_parser #(
   );
 
   // Check the header, lengths and records
-  localparam integer CF_W = 2 + 8 + 24 + 24 + 64 + 1 + 7 + 13 + BEAT_W;
+  localparam integer CF_W = 2 + 8 + 24 + 24 + 64 + 1 + 7 + 13 + 8 + BEAT_W;
 
   wire              verdict_valid;
   wire              verdict_commit;
   wire [      31:0] verdict_cnt;
   wire [  CF_W-1:0] verdict_desc;
   wire [BEAT_W-1:0] verdict_rows;
+  wire [      12:0] verdict_len;
+  wire [       1:0] verdict_type;
+  wire              verdict_throttle;
   wire              check_idle;
 
   mr_rx_check #(
@@ -242,6 +250,9 @@ module mr_rx_parser #(
       .verdict_cnt(verdict_cnt),
       .verdict_desc(verdict_desc),
       .verdict_rows(verdict_rows),
+      .verdict_len(verdict_len),
+      .verdict_type(verdict_type),
+      .verdict_throttle(verdict_throttle),
       .idle(check_idle)
   );
 
@@ -301,6 +312,7 @@ module mr_rx_parser #(
 
   mr_rx_deliver #(
       .DATA_W(DATA_W),
+      .NUM_PEERS(NUM_PEERS),
       .PTR_W(PTR_W),
       .BEAT_W(BEAT_W),
       .CF_ADDR_W(CF_ADDR_W),
@@ -308,6 +320,9 @@ module mr_rx_parser #(
   ) u_deliver (
       .clk(clk),
       .rst(rst),
+      .peer_up(peer_up),
+      .peer_epoch(peer_epoch),
+      .drop_hold(verdict_valid),
       .s_commit_valid(frame_commit),
       .s_commit_desc(commit_desc),
       .commit_count(commit_count),
@@ -385,6 +400,35 @@ module mr_rx_parser #(
   end
 
   assign cnt_inc = cnt_reg;
+
+  // Count accepted frames by type, their bytes and THROTTLE
+  reg cnt_rx_req_reg;
+  reg cnt_rx_resp_reg;
+  reg cnt_rx_ack_reg;
+  reg cnt_rx_throttle_reg;
+  reg [12:0] cnt_rx_bytes_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cnt_rx_req_reg <= 1'b0;
+      cnt_rx_resp_reg <= 1'b0;
+      cnt_rx_ack_reg <= 1'b0;
+      cnt_rx_throttle_reg <= 1'b0;
+      cnt_rx_bytes_reg <= 13'd0;
+    end else begin
+      cnt_rx_req_reg <= frame_commit && (verdict_type == MR_FT_REQ[1:0]);
+      cnt_rx_resp_reg <= frame_commit && (verdict_type == MR_FT_RESP[1:0]);
+      cnt_rx_ack_reg <= frame_commit && (verdict_type == MR_FT_ACK[1:0]);
+      cnt_rx_throttle_reg <= frame_commit && verdict_throttle;
+      cnt_rx_bytes_reg <= frame_commit ? verdict_len : 13'd0;
+    end
+  end
+
+  assign cnt_rx_req = cnt_rx_req_reg;
+  assign cnt_rx_resp = cnt_rx_resp_reg;
+  assign cnt_rx_ack = cnt_rx_ack_reg;
+  assign cnt_rx_throttle = cnt_rx_throttle_reg;
+  assign cnt_rx_bytes = cnt_rx_bytes_reg;
 
   // Compare the committed bytes alone, so that a frame still arriving or
   // dropped never sets THROTTLE

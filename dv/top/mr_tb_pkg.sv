@@ -47,6 +47,7 @@ package mr_tb_pkg;
   localparam int REG_KEYS = 'h2000;
 
   localparam bit [31:0] ID_VALUE = 32'h4D52_0001;
+  localparam int RTO_RESET = 65536;
 
   // WQE opcodes
   localparam int OP_NOP = 0;
@@ -111,6 +112,22 @@ package mr_tb_pkg;
   localparam int CNT_CQ_FULL_STALLS = 28;
   localparam int CNT_MEM_ERRORS = 29;
   localparam int NUM_COUNTERS = 30;
+  localparam int CNT_RX_ACK_UNSENT = 30;
+  localparam int CNT_RX_ACK_RETIRED = 31;
+  localparam int CNT_RETX_TIMEOUT = 41;
+  localparam int CNT_RETX_SACK = 42;
+  localparam int CNT_RETRY_LIMIT = 43;
+  localparam int CNT_TX_THROTTLE = 45;
+  localparam int CNT_RX_THROTTLE = 46;
+  localparam int CNT_RX_REQ = 47;
+  localparam int CNT_RX_RESP = 48;
+  localparam int CNT_RX_ACK = 49;
+  localparam int CNT_TX_REQ_BYTES = 50;
+  localparam int CNT_RX_REQ_BYTES = 56;
+  localparam int NUM_COUNTER_INDEXES = 62;
+  localparam int FRAME_COUNTERS[22] = '{
+      30, 31, 41, 42, 43, 45, 46, 47, 48, 49, 50, 51, 52, 53, 54, 55, 56, 57, 58, 59, 60, 61
+  };
 
   // Bench address map, the same in every node
   localparam longint unsigned SQ_BASE = 64'h0000_0000_0010_0000;
@@ -253,7 +270,9 @@ package mr_tb_pkg;
     bit bad_fcs;
     longint unsigned t_first;
     longint unsigned t_last;
+    bit switched;
 
+    // A copy is not marked as switched, so that a test that feeds it to a MAC is seen
     function frame copy();
       copy = new();
       copy.b = b;
@@ -366,6 +385,7 @@ package mr_tb_pkg;
     int slot;
     int occupied;
     int epoch;
+    int psn;
     int predicted;
     int allowed[$];
     bit lost;
@@ -376,6 +396,7 @@ package mr_tb_pkg;
 
     function new(int node = 0);
       this.node = node;
+      psn = -1;
       blocks = 1;
       rkey = 16'h0010;
       lkey = LOCAL_KEY;
@@ -812,6 +833,7 @@ package mr_tb_pkg;
     wqe expected_records[MAX_NODES][NUM_PEERS][$];
     sent_frame outstanding[MAX_NODES][NUM_PEERS][$];
     int unretired_gets[MAX_NODES][NUM_PEERS];
+    int peak_gets[MAX_NODES][NUM_PEERS];
     int atomics_unretired[MAX_NODES];
     sent_frame answered_atomics[MAX_NODES][NUM_PEERS][int];
     int atomic_replays[MAX_NODES];
@@ -825,11 +847,24 @@ package mr_tb_pkg;
     int retx_pair[MAX_NODES][NUM_PEERS];
     bit retx_same_payload;
     bit lenient[MAX_NODES][NUM_PEERS];
+
+    // First event that can make an engine send a REQ again: a frame dropped, held, duplicated
+    // or injected, a peer taken out of UP, a reset or a short RTO. Until then a REQ sent twice
+    // in one session is an error.
+    string first_fault;
+    longint unsigned first_fault_cycle;
+    int lossless_resends;
     int pending[MAX_NODES][int];
     longint unsigned cleared_at[MAX_NODES][int];
 
     // Statistics
     int tx_frames[MAX_NODES][4];
+    longint unsigned tx_bytes[MAX_NODES][4];
+    int tx_throttled[MAX_NODES];
+    int rx_typed[MAX_NODES][4];
+    longint unsigned rx_bytes[MAX_NODES][4];
+    int rx_throttled[MAX_NODES];
+    int peer_downs[MAX_NODES];
     int tx_records[MAX_NODES];
     int rx_delivered[MAX_NODES];
     longint unsigned wire_bytes[MAX_NODES];
@@ -894,6 +929,17 @@ package mr_tb_pkg;
       foreach (f.b[i]) $fwrite(pcap_fd[node], "%c", f.b[i]);
     endfunction
 
+    function void note_fault(string what);
+      if (first_fault != "") return;
+      first_fault = what;
+      first_fault_cycle = cycle;
+      $display("[%0d] %s, so REQ frames may be sent again from here on", cycle, what);
+    endfunction
+
+    function bit lossless();
+      return first_fault == "";
+    endfunction
+
     function int node_of_mac(bit [47:0] mac);
       for (int n = 0; n < nodes; n++) if (own_mac[n] == mac) return n;
       return -1;
@@ -927,6 +973,7 @@ package mr_tb_pkg;
     // Software put a peer DOWN: its unanswered requests no longer hold a fence
     function void peer_down(int node, int dest);
       lenient[node][dest] = 1;
+      peer_downs[node]++;
       foreach (outstanding[node][dest][i])
       if (!outstanding[node][dest][i].answered)
         foreach (outstanding[node][dest][i].records[k])
@@ -1014,17 +1061,24 @@ package mr_tb_pkg;
         captured.push_back(f.copy());
         capture_mask[node] &= ~(1 << f.frame_type());
       end
-      if (faults.select(node, dst, f, cycle)) return;
+      if (faults.select(node, dst, f, cycle)) begin
+        note_fault($sformatf("switch rule takes a frame from node %0d to node %0d", node, dst));
+        return;
+      end
       if (hold_pair[node][dst]) begin
+        note_fault($sformatf("switch holds frames from node %0d to node %0d", node, dst));
         held.push_back(f);
         return;
       end
       if (faults.active(node, dst)) begin
+        note_fault($sformatf("switch faults between node %0d and node %0d", node, dst));
         faults.accept(node, dst, f, cycle);
         return;
       end
+      f.switched = 1;
       rx_queue[dst].push_back(f);
       if (duplicate_mask[node] & (1 << f.frame_type())) begin
+        note_fault($sformatf("switch duplicates a frame from node %0d", node));
         rx_queue[dst].push_back(f.copy());
         duplicates_made[node]++;
       end
@@ -1074,7 +1128,11 @@ package mr_tb_pkg;
 
       ftype = f.frame_type();
       dst   = f.b[45];
-      if (ftype >= 1 && ftype <= 3) tx_frames[node][ftype]++;
+      if (ftype >= 1 && ftype <= 3) begin
+        tx_frames[node][ftype]++;
+        tx_bytes[node][ftype] += length;
+        if (f.b[43] & 1) tx_throttled[node]++;
+      end
 
       // Ethernet and IPv4
       check(dst < NUM_PEERS, {tag, ": destination node below peers"});
@@ -1231,6 +1289,7 @@ package mr_tb_pkg;
         if (w == null) begin
           check(lenient[node][dst], $sformatf("%s: record %0d has no WQE", tag, r));
         end else begin
+          w.psn = psn;
           s.records.push_back(w);
           if (epoch < 0) epoch = w.epoch;
           check(w.epoch == epoch, $sformatf("%s: records of one fence epoch", tag));
@@ -1275,6 +1334,8 @@ package mr_tb_pkg;
 
       // Response credit and PSN window
       unretired_gets[node][dst] += s.get_records;
+      if (unretired_gets[node][dst] > peak_gets[node][dst])
+        peak_gets[node][dst] = unretired_gets[node][dst];
       check(unretired_gets[node][dst] <= RESP_CREDIT, $sformatf(
             "%s: %0d GET records unretired, credit %0d", tag, unretired_gets[node][dst], RESP_CREDIT
             ));
@@ -1293,6 +1354,12 @@ package mr_tb_pkg;
       retx_pair[node][dst]++;
       resent[node][dst]++;
       if (verbose) $display("[%0d] %s", cycle, tag);
+      if (lossless()) begin
+        lossless_resends++;
+        check(0, $sformatf(
+              "%s at cycle %0d, first sent at cycle %0d, with no frame lost and no short RTO",
+              tag, f.t_first, first.t_first));
+      end
       for (int r = 0; r < first.b[62] && same && offset + 16 <= f.b.size(); r++) begin
         int op = first.b[offset] >> 4;
         int rlen = (first.field(offset, 2) & 12'hFFF) + 1;
@@ -1598,6 +1665,7 @@ package mr_tb_pkg;
   int mem_ready_pct[MAX_NODES];
   int mem_valid_pct[MAX_NODES];
   bit mem_hold_b[MAX_NODES];
+  bit mem_stall_writes[MAX_NODES];
   int mac_tx_ready_pct[MAX_NODES];
   int mac_rx_valid_pct[MAX_NODES];
   bit mac_rx_gate[MAX_NODES];

@@ -97,7 +97,13 @@ module tb_mac #(
       if (rx_tvalid && rx_tready && !rst) begin
         rx_offset += 64;
         if (rx_offset >= rx_frame.b.size()) begin
+          automatic int rx_type = rx_frame.frame_type();
           net.rx_delivered[NODE]++;
+          if (rx_frame.b.size() >= 64 && rx_type >= FT_REQ && rx_type <= FT_ACK) begin
+            net.rx_typed[NODE][rx_type]++;
+            net.rx_bytes[NODE][rx_type] += rx_frame.b.size();
+            if (rx_frame.b[43] & 1) net.rx_throttled[NODE]++;
+          end
           rx_frame = null;
         end
         advance = 1;
@@ -106,6 +112,8 @@ module tb_mac #(
         rx_tvalid <= 0;
         if (rx_frame == null && net.rx_queue[NODE].size() > 0 && rx_credit > 0 && !mac_rx_gate[NODE]) begin
           rx_frame  = net.rx_queue[NODE].pop_front();
+          if (!rx_frame.switched)
+            net.note_fault($sformatf("a frame is fed to node %0d past the switch", NODE));
           rx_offset = 0;
           rx_credit -= (rx_frame.b.size() + OVERHEAD) * 1000;
         end
