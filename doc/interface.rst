@@ -154,6 +154,7 @@ Offset   Name            Acc   Reset       Description
                                            CQE to the interrupt, 0 disables
 0x004C   IRQ_STATUS      W1C   0           [0] completion interrupt pending
 0x0050   IRQ_ENABLE      RW    0           [0] drive ``irq`` from IRQ_STATUS[0]
+0x0054   PROBE           RW    0           [23:0] probe time, cycles, 0 disables
 0x0060   SQ_BASE_LO      RW    0           submission ring base, 4 KB aligned
 0x0064   SQ_BASE_HI      RW    0
 0x0068   SQ_SIZE         RW    10          [3:0] log2 of the ring size in blocks, 4 to

@@ -233,6 +233,7 @@ localparam [15:0] MR_REG_IRQ_COUNT = 16'h0044;
 localparam [15:0] MR_REG_IRQ_TIME = 16'h0048;
 localparam [15:0] MR_REG_IRQ_STATUS = 16'h004C;
 localparam [15:0] MR_REG_IRQ_ENABLE = 16'h0050;
+localparam [15:0] MR_REG_PROBE = 16'h0054;
 localparam [15:0] MR_REG_SQ_BASE_LO = 16'h0060;
 localparam [15:0] MR_REG_SQ_BASE_HI = 16'h0064;
 localparam [15:0] MR_REG_SQ_SIZE = 16'h0068;

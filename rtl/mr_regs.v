@@ -45,6 +45,7 @@ module mr_regs #(
     output wire [15:0] cfg_hold,
     output wire [15:0] cfg_drr_quantum,
     output wire [23:0] cfg_rto,
+    output wire [23:0] cfg_probe,
     output wire [ 3:0] cfg_retry_limit,
     output wire [ 8:0] cfg_credit_max,
     output wire [15:0] cfg_credit_period,
@@ -113,6 +114,7 @@ module mr_regs #(
   localparam [15:0] HOLD_RESET = 16'd64;
   localparam [15:0] DRR_QUANTUM_RESET = 16'd4096;
   localparam [23:0] RTO_RESET = 24'd65536;
+  localparam [23:0] PROBE_RESET = 24'd0;
   localparam [3:0] RETRY_LIMIT_RESET = 4'd7;
   localparam [8:0] CREDIT_MAX_RESET = 9'd256;
   localparam [15:0] CREDIT_PERIOD_RESET = 16'd1024;
@@ -230,6 +232,7 @@ module mr_regs #(
   reg  [15:0] hold_reg;
   reg  [15:0] drr_quantum_reg;
   reg  [23:0] rto_reg;
+  reg  [23:0] probe_reg;
   reg  [ 3:0] retry_limit_reg;
   reg  [ 8:0] credit_max_reg;
   reg  [15:0] credit_period_reg;
@@ -260,6 +263,7 @@ module mr_regs #(
   wire [31:0] hold_merged = merge({16'd0, hold_reg}, wr_data_reg, wr_strb_reg);
   wire [31:0] drr_quantum_merged = merge({16'd0, drr_quantum_reg}, wr_data_reg, wr_strb_reg);
   wire [31:0] rto_merged = merge({8'd0, rto_reg}, wr_data_reg, wr_strb_reg);
+  wire [31:0] probe_merged = merge({8'd0, probe_reg}, wr_data_reg, wr_strb_reg);
   wire [31:0] retry_limit_merged = merge({28'd0, retry_limit_reg}, wr_data_reg, wr_strb_reg);
   wire [31:0] credit_max_merged = merge({23'd0, credit_max_reg}, wr_data_reg, wr_strb_reg);
   wire [31:0] credit_period_merged = merge({16'd0, credit_period_reg}, wr_data_reg, wr_strb_reg);
@@ -289,6 +293,7 @@ module mr_regs #(
       hold_reg <= HOLD_RESET;
       drr_quantum_reg <= DRR_QUANTUM_RESET;
       rto_reg <= RTO_RESET;
+      probe_reg <= PROBE_RESET;
       retry_limit_reg <= RETRY_LIMIT_RESET;
       credit_max_reg <= CREDIT_MAX_RESET;
       credit_period_reg <= CREDIT_PERIOD_RESET;
@@ -324,6 +329,7 @@ module mr_regs #(
       if (wr_hit(MR_REG_IRQ_COUNT[15:2])) irq_count_reg <= irq_count_merged[15:0];
       if (wr_hit(MR_REG_IRQ_TIME[15:2])) irq_time_reg <= irq_time_merged[15:0];
       if (wr_hit(MR_REG_IRQ_ENABLE[15:2])) irq_enable_reg <= irq_enable_merged[0];
+      if (wr_hit(MR_REG_PROBE[15:2])) probe_reg <= probe_merged[23:0];
       if (wr_hit(MR_REG_MAC_LO[15:2])) mac_lo_reg <= merge(mac_lo_reg, wr_data_reg, wr_strb_reg);
       if (wr_hit(MR_REG_IP_ADDR[15:2])) ip_reg <= merge(ip_reg, wr_data_reg, wr_strb_reg);
 
@@ -372,6 +378,7 @@ module mr_regs #(
   assign cfg_hold = hold_reg;
   assign cfg_drr_quantum = drr_quantum_reg;
   assign cfg_rto = rto_reg;
+  assign cfg_probe = probe_reg;
   assign cfg_retry_limit = retry_limit_reg;
   assign cfg_credit_max = credit_max_reg;
   assign cfg_credit_period = credit_period_reg;
@@ -690,6 +697,7 @@ module mr_regs #(
         MR_REG_IRQ_TIME[15:2]: rd_group_data = {16'd0, irq_time_reg};
         MR_REG_IRQ_STATUS[15:2]: rd_group_data = {31'd0, irq_status_reg};
         MR_REG_IRQ_ENABLE[15:2]: rd_group_data = {31'd0, irq_enable_reg};
+        MR_REG_PROBE[15:2]: rd_group_data = {8'd0, probe_reg};
         MR_REG_SQ_BASE_LO[15:2]: rd_group_data = sq_base_lo_reg;
         MR_REG_SQ_BASE_HI[15:2]: rd_group_data = sq_base_hi_reg;
         MR_REG_SQ_SIZE[15:2]: rd_group_data = {28'd0, sq_size_reg};

@@ -46,6 +46,7 @@ module tb_regs;
   logic [15:0] cfg_hold;
   logic [15:0] cfg_drr_quantum;
   logic [23:0] cfg_rto;
+  logic [23:0] cfg_probe;
   logic [3:0] cfg_retry_limit;
   logic [8:0] cfg_credit_max;
   logic [15:0] cfg_credit_period;
@@ -119,6 +120,7 @@ module tb_regs;
       .cfg_hold(cfg_hold),
       .cfg_drr_quantum(cfg_drr_quantum),
       .cfg_rto(cfg_rto),
+      .cfg_probe(cfg_probe),
       .cfg_retry_limit(cfg_retry_limit),
       .cfg_credit_max(cfg_credit_max),
       .cfg_credit_period(cfg_credit_period),
@@ -211,6 +213,7 @@ module tb_regs;
         '{'h0048, 0, 'hFFFF, "IRQ_TIME"},
         '{'h004C, 0, 0, "IRQ_STATUS"},
         '{'h0050, 0, 'h1, "IRQ_ENABLE"},
+        '{'h0054, 0, 'hFFFFFF, "PROBE"},
         '{'h0060, 0, 'hFFFFF000, "SQ_BASE_LO"},
         '{'h0064, 0, 'hFFFFFFFF, "SQ_BASE_HI"},
         '{'h0068, SLOT_W, 0, "SQ_SIZE"},
@@ -430,6 +433,7 @@ module tb_regs;
     expect_eq("cfg_hold", cfg_hold, model['h0028]);
     expect_eq("cfg_drr_quantum", cfg_drr_quantum, model['h002C]);
     expect_eq("cfg_rto", cfg_rto, model['h0030]);
+    expect_eq("cfg_probe", cfg_probe, model['h0054]);
     expect_eq("cfg_retry_limit", cfg_retry_limit, model['h0034]);
     expect_eq("cfg_credit_max", cfg_credit_max, model['h0038]);
     expect_eq("cfg_credit_period", cfg_credit_period, model['h003C]);
@@ -460,7 +464,6 @@ module tb_regs;
     engine_idle <= 1'b1;
     check_read("STATUS idle", 'h000C, 1);
     unmapped = '{
-        'h0054,
         'h0058,
         'h0074,
         'h0094,
