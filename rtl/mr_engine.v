@@ -90,6 +90,7 @@ module mr_engine #(
   wire [           15:0] cfg_hold;
   wire [           15:0] cfg_drr_quantum;
   wire [           23:0] cfg_rto;
+  wire [           23:0] cfg_probe;
   wire [            3:0] cfg_retry_limit;
   wire [            8:0] cfg_credit_max;
   wire [           15:0] cfg_credit_period;
@@ -166,6 +167,7 @@ module mr_engine #(
       .cfg_hold(cfg_hold),
       .cfg_drr_quantum(cfg_drr_quantum),
       .cfg_rto(cfg_rto),
+      .cfg_probe(cfg_probe),
       .cfg_retry_limit(cfg_retry_limit),
       .cfg_credit_max(cfg_credit_max),
       .cfg_credit_period(cfg_credit_period),
@@ -477,6 +479,7 @@ module mr_engine #(
           .cfg_hold(cfg_hold),
           .cfg_drr_quantum(cfg_drr_quantum),
           .cfg_rto(cfg_rto),
+          .cfg_probe(cfg_probe),
           .cfg_retry_limit(cfg_retry_limit),
           .cfg_credit_max(cfg_credit_max),
           .cfg_credit_period(cfg_credit_period),

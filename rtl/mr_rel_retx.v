@@ -8,6 +8,7 @@ module mr_rel_retx #(
     input wire rst,
 
     input wire [23:0] cfg_rto,
+    input wire [23:0] cfg_probe,
     input wire [ 3:0] cfg_retry_limit,
 
     input wire              peer_open_valid,
@@ -31,6 +32,7 @@ module mr_rel_retx #(
     // Deadline wheel
     output wire              arm_valid,
     output wire [PEER_W-1:0] arm_peer,
+    output wire [      23:0] arm_time,
     output wire              disarm_valid,
     output wire [PEER_W-1:0] disarm_peer,
     input  wire              s_exp_valid,
@@ -125,6 +127,7 @@ module mr_rel_retx #(
   // Expiry stage
   reg               exp_valid_reg;
   reg  [PEER_W-1:0] exp_peer_reg;
+  reg               exp_probe_reg;
   reg  [       3:0] retry_count                              [0:NUM_PEERS-1];
 
   wire              q_push_ready;
@@ -135,9 +138,18 @@ module mr_rel_retx #(
   assign s_exp_ready = !exp_valid_reg && (q_count < Q_DEPTH[Q_ADDR_W:0] - 1'b1);
   wire exp_take = s_exp_valid && s_exp_ready;
 
+  // Peers whose deadline in the wheel is a probe
+  reg [NUM_PEERS-1:0] probe_armed_reg;
+  wire exp_take_probe = probe_armed_reg[s_exp_peer];
+
   always @(posedge clk) begin
     if (rst) exp_valid_reg <= 1'b0;
     else exp_valid_reg <= exp_take;
+  end
+
+  always @(posedge clk) begin
+    if (rst) exp_probe_reg <= 1'b0;
+    else if (exp_take) exp_probe_reg <= exp_take_probe;
   end
 
   always @(posedge clk) begin
@@ -147,7 +159,8 @@ module mr_rel_retx #(
   assign exp_look_peer = exp_peer_reg;
   wire exp_live = exp_valid_reg && live_reg[exp_peer_reg] && !open_mask[exp_peer_reg] &&
       !down_mask[exp_peer_reg];
-  wire exp_at_limit = (retry_count[exp_peer_reg] == cfg_retry_limit);
+  // A probe sends the oldest frame whatever its retry count
+  wire exp_at_limit = (retry_count[exp_peer_reg] == cfg_retry_limit) && !exp_probe_reg;
   wire exp_down = exp_live && exp_at_limit;
   wire exp_rearm = exp_live && !exp_at_limit;
   wire exp_push = exp_rearm && exp_look_any_sent;
@@ -165,7 +178,7 @@ module mr_rel_retx #(
       exceeded_reg <= {NUM_PEERS{1'b0}};
     end else begin
       hw_down_valid_reg <= exp_down;
-      timeout_reg <= exp_take;
+      timeout_reg <= exp_take && !exp_take_probe;
       exceeded_reg <= (exceeded_reg | (exp_down ? (one_peer << exp_peer_reg) :
           {NUM_PEERS{1'b0}})) & ~open_mask;
     end
@@ -242,6 +255,30 @@ module mr_rel_retx #(
     end
   end
 
+  // Probe deadlines
+  // The first deadline after a send or a retirement is PROBE cycles away when
+  // PROBE is set and below RTO. Deadlines after an expiry are RTO away.
+  reg probe_on_reg;
+  reg [NUM_PEERS-1:0] probe_pend_reg;
+
+  wire [NUM_PEERS-1:0] probe_set = (sent_arm | adv_arm) & {NUM_PEERS{probe_on_reg}};
+  wire arm_probe = ((arm_served & probe_pend_reg) != {NUM_PEERS{1'b0}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      probe_on_reg <= 1'b0;
+      probe_pend_reg <= {NUM_PEERS{1'b0}};
+      probe_armed_reg <= {NUM_PEERS{1'b0}};
+    end else begin
+      probe_on_reg <= (cfg_probe != 24'd0) && (cfg_probe < cfg_rto);
+      probe_pend_reg <= (probe_pend_reg & ~arm_set) | (arm_set & probe_set);
+      probe_armed_reg <= ((probe_armed_reg & ~arm_served) |
+          (arm_probe ? arm_served : {NUM_PEERS{1'b0}})) & ~kill_mask;
+    end
+  end
+
+  assign arm_time = arm_probe ? cfg_probe : cfg_rto;
+
   // Fast retransmission rate
   // A round blocks its peer. A sweep visits one peer a cycle and unblocks it
   // once RTO cycles have passed since its round, in two stages of one
@@ -300,7 +337,7 @@ module mr_rel_retx #(
   assign q_push_data[Q_PEER+:PEER_W] = exp_push ? exp_peer_reg : fast_peer;
   assign q_push_data[Q_PSN+:24] = exp_push ? exp_look_base_psn : fast_psn;
   assign q_push_data[Q_MASK+:65] = exp_push ? 65'd1 : fast_mask;
-  assign q_push_data[Q_TIMEOUT] = exp_push;
+  assign q_push_data[Q_TIMEOUT] = exp_push && !exp_probe_reg;
 
   mr_fifo #(
       .WIDTH (Q_W),

@@ -9,6 +9,7 @@ module mr_reliability #(
     input wire rst,
 
     input wire [23:0] cfg_rto,
+    input wire [23:0] cfg_probe,
     input wire [ 3:0] cfg_retry_limit,
     input wire [ 8:0] cfg_credit_max,
     input wire [15:0] cfg_credit_period,
@@ -347,6 +348,7 @@ module mr_reliability #(
   // Deadlines
   wire              arm_valid;
   wire [PEER_W-1:0] arm_peer;
+  wire [      23:0] arm_time;
   wire              disarm_valid;
   wire [PEER_W-1:0] disarm_peer;
   wire              exp_valid;
@@ -360,7 +362,7 @@ module mr_reliability #(
   ) u_wheel (
       .clk(clk),
       .rst(rst),
-      .cfg_rto(cfg_rto),
+      .cfg_rto(arm_time),
       .arm_valid(arm_valid),
       .arm_peer(arm_peer),
       .disarm_valid(disarm_valid),
@@ -382,6 +384,7 @@ module mr_reliability #(
       .clk(clk),
       .rst(rst),
       .cfg_rto(cfg_rto),
+      .cfg_probe(cfg_probe),
       .cfg_retry_limit(cfg_retry_limit),
       .peer_open_valid(peer_open_valid),
       .peer_open_index(peer_open_index[PEER_W-1:0]),
@@ -398,6 +401,7 @@ module mr_reliability #(
       .adv_look_any_sent(adv_look_any_sent),
       .arm_valid(arm_valid),
       .arm_peer(arm_peer),
+      .arm_time(arm_time),
       .disarm_valid(disarm_valid),
       .disarm_peer(disarm_peer),
       .s_exp_valid(exp_valid),

@@ -26,7 +26,10 @@ module mr_rel_retx_chk #(
     input logic res_valid,
     input logic hw_down_valid,
     input logic [NUM_PEERS-1:0] arm_pend_reg,
-    input logic [NUM_PEERS-1:0] disarm_pend_reg
+    input logic [NUM_PEERS-1:0] disarm_pend_reg,
+    input logic exp_valid_reg,
+    input logic exp_probe_reg,
+    input logic q_push_timeout
 );
 
   // Handshakes hold until taken
@@ -68,6 +71,14 @@ module mr_rel_retx_chk #(
   a_down_pulse :
   assert property (@(posedge clk) disable iff (rst) hw_down_valid |=> !hw_down_valid);
 
+  // A probe neither raises the retry count nor takes its peer down
+  a_probe_no_retry :
+  assert property (@(posedge clk) disable iff (rst) exp_valid_reg && exp_probe_reg |->
+      !q_push_timeout);
+  a_probe_no_down :
+  assert property (@(posedge clk) disable iff (rst) exp_valid_reg && exp_probe_reg |=>
+      !hw_down_valid);
+
 endmodule
 
 bind mr_rel_retx mr_rel_retx_chk #(
@@ -97,5 +108,8 @@ bind mr_rel_retx mr_rel_retx_chk #(
     .res_valid(res_valid),
     .hw_down_valid(hw_down_valid),
     .arm_pend_reg(arm_pend_reg),
-    .disarm_pend_reg(disarm_pend_reg)
+    .disarm_pend_reg(disarm_pend_reg),
+    .exp_valid_reg(exp_valid_reg),
+    .exp_probe_reg(exp_probe_reg),
+    .q_push_timeout(q_push_data[Q_TIMEOUT])
 );

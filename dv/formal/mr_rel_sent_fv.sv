@@ -88,6 +88,7 @@ module mr_rel_sent_fv (
       .clk(clk),
       .rst(rst),
       .cfg_rto(24'd2),
+      .cfg_probe(24'd1),
       .cfg_retry_limit(4'd1),
       .cfg_credit_max(9'd4),
       .cfg_credit_period(16'd4),

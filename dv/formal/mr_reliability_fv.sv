@@ -77,6 +77,7 @@ module mr_reliability_fv (
       .clk(clk),
       .rst(rst),
       .cfg_rto(24'd1000),
+      .cfg_probe(24'd500),
       .cfg_retry_limit(4'd3),
       .cfg_credit_max(9'd64),
       .cfg_credit_period(16'd100),

@@ -23,6 +23,7 @@ module tb_rel_sent_sva;
   logic [         23:0] s_sent_psn;
   logic                 s_sent_retx;
   logic [         23:0] cfg_rto;
+  logic [         23:0] cfg_probe;
   logic [          3:0] cfg_retry_limit;
   logic [          8:0] cfg_credit_max;
   logic [         15:0] cfg_credit_period;
@@ -281,6 +282,7 @@ module tb_rel_sent_sva;
 
   initial begin
     cfg_rto = 24'd48;
+    cfg_probe = 24'd20;
     cfg_retry_limit = 4'd2;
     cfg_credit_max = 9'd16;
     cfg_credit_period = 16'd64;

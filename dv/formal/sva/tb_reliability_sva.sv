@@ -24,6 +24,7 @@ module tb_reliability_sva;
   logic                  s_sent_retx = 1'b0;
   int                    sent_pct;
   logic [          23:0] cfg_rto;
+  logic [          23:0] cfg_probe;
   logic [           3:0] cfg_retry_limit;
   logic [           8:0] cfg_credit_max;
   logic [          15:0] cfg_credit_period;
@@ -240,6 +241,7 @@ module tb_reliability_sva;
 
   initial begin
     cfg_rto = 24'd1000;
+    cfg_probe = 24'd400;
     sent_pct = 60;
     cfg_retry_limit = 4'd3;
     cfg_credit_max = 9'd64;

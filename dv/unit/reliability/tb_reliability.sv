@@ -93,6 +93,7 @@ module tb_reliability;
   logic s_ack_throttle = 0;
   // Long timeouts and a full credit window unless a test sets them
   logic [23:0] cfg_rto = 24'd60000;
+  logic [23:0] cfg_probe = 24'd0;
   logic [3:0] cfg_retry_limit = 4'd3;
   logic [8:0] cfg_credit_max = 9'd256;
   logic [15:0] cfg_credit_period = 16'd60000;
@@ -105,6 +106,7 @@ module tb_reliability;
       .clk(clk),
       .rst(rst),
       .cfg_rto(cfg_rto),
+      .cfg_probe(cfg_probe),
       .cfg_retry_limit(cfg_retry_limit),
       .cfg_credit_max(cfg_credit_max),
       .cfg_credit_period(cfg_credit_period),
@@ -224,6 +226,7 @@ module tb_reliability;
   int hw_down_peer = -1;
   logic [23:0] retx_log[$];
   int retx_log_peer[$];
+  int retx_cycle[$];
   int exceeded_order[$];
 
   task automatic check(input bit ok, input string what);
@@ -340,6 +343,7 @@ module tb_reliability;
             $sformatf("retransmit of peer %0d PSN %06x slots", retx_p, m_retx_psn));
       retx_log.push_back(m_retx_psn);
       retx_log_peer.push_back(retx_p);
+      retx_cycle.push_back(cycle);
       sent_queue.push_back('{retx_p, m_retx_psn, 1'b1});
     end
     if (!rst && cnt_retransmit) retx_reported++;
@@ -837,6 +841,7 @@ module tb_reliability;
   task automatic clear_logs();
     retx_log.delete();
     retx_log_peer.delete();
+    retx_cycle.delete();
     timeout_cycle.delete();
     exceeded_order.delete();
   endtask
@@ -979,6 +984,105 @@ module tb_reliability;
     peer_open(p);
     release_slots();
     retx_strict = 0;
+    cfg_rto = 24'd60000;
+    cfg_retry_limit = 4'd3;
+  endtask
+
+  // Probes: the first deadline after a send or a retirement is PROBE cycles
+  // away, and its expiry sends the oldest frame without a retry or a timeout
+  task automatic probe_test();
+    int p = 3;
+    int probe = 300;
+    int rto = 2000;
+    logic [23:0] f0;
+    int t_sent;
+    int t_advance;
+    int n;
+    int slots[$];
+    $display("tb_reliability: probes");
+    drain_peer(p);
+    peer_open(p);
+    release_slots();
+    cfg_rto = rto;
+    cfg_probe = probe;
+    cfg_retry_limit = 4'd1;
+    retx_strict = 1;
+    clear_logs();
+
+    // A frame acknowledged before PROBE cycles is never probed
+    n = timeouts_seen;
+    send_frame(p, 1, 0, 0);
+    send_ack(p, m_next[p], 64'd0);
+    repeat (2 * (rto + RTO_SLACK)) @(posedge clk);
+    check(retx_log.size() == 0 && timeouts_seen == n, "no probe once the frame is acknowledged");
+    release_slots();
+
+    // The tail frame is probed PROBE cycles after its send, and only the
+    // oldest frame goes again
+    f0 = m_next[p];
+    send_frame(p, 1, 0, 0);
+    t_sent = cycle;
+    send_frame(p, 2, 0, 0);
+    send_frame(p, 1, 0, 0);
+    for (int k = 0; k < probe + RTO_SLACK + 64 && retx_log.size() == 0; k++) @(posedge clk);
+    settle();
+    check(retx_log.size() == 1 && retx_log[0] == f0, $sformatf("probe sends %p", retx_log));
+    check(retx_cycle.size() == 1 && in_bounds(
+          retx_cycle[0] - t_sent, probe - 8, probe + RTO_SLACK + 32
+          ), "probe within PROBE to PROBE + 128 cycles of the send");
+    check(timeouts_seen == n, "a probe is not a timeout");
+
+    // A retirement sets a new probe deadline for the next oldest frame
+    send_ack(p, f0 + 1, 64'd0);
+    t_advance = cycle;
+    for (int k = 0; k < probe + RTO_SLACK + 64 && retx_log.size() < 2; k++) @(posedge clk);
+    settle();
+    check(retx_log.size() == 2 && retx_log[1] == f0 + 1, $sformatf(
+          "probe after the retirement sends %p", retx_log));
+    check(retx_cycle.size() == 2 && in_bounds(
+          retx_cycle[1] - t_advance, probe - 64, probe + RTO_SLACK + 32
+          ), "probe within PROBE to PROBE + 128 cycles of the retirement");
+    check(timeouts_seen == n, "the second probe is not a timeout either");
+
+    // One probe only: then RTO deadlines, the retry count and the limit as before
+    await_hw_down(p, 3 * (rto + RTO_SLACK));
+    check(timeouts_seen == n + 2, $sformatf("%0d timeouts after the probe, 2 expected",
+                                            timeouts_seen - n));
+    check(retx_log.size() == 3 && retx_log[2] == f0 + 1,
+          "one timeout retransmission before the retry limit");
+    check(timeout_cycle.size() == 2 && in_bounds(
+          timeout_cycle[0] - retx_cycle[1], rto - 64, rto + RTO_SLACK
+          ), "first timeout RTO cycles after the probe");
+    settle();
+    push_slots(p, f0 + 1, slots);
+    push_slots(p, f0 + 2, slots);
+    check(exceeded_order == slots, "RETRY_EXCEEDED completions in slot order");
+    compare_all("probe");
+    peer_open(p);
+    release_slots();
+
+    // PROBE at or above RTO, or zero, leaves the RTO deadline alone
+    for (int r = 0; r < 2; r++) begin
+      cfg_probe = (r == 0) ? rto : 0;
+      cfg_retry_limit = 4'd3;
+      repeat (4) @(posedge clk);
+      clear_logs();
+      n = timeouts_seen;
+      f0 = m_next[p];
+      send_frame(p, 1, 0, 0);
+      t_sent = cycle;
+      wait_timeouts(n + 1, rto + RTO_SLACK + 64);
+      settle();
+      check(retx_log.size() == 1 && timeout_cycle.size() == 1 && in_bounds(
+            timeout_cycle[0] - t_sent, rto - 8, rto + RTO_SLACK
+            ), $sformatf("PROBE %0d: the first expiry is a timeout at RTO", cfg_probe));
+      send_ack(p, m_next[p], 64'd0);
+      compare_all("probe off");
+      release_slots();
+    end
+    check(retx_reported == retx_seen, "every probe counted as a retransmission when sent");
+    retx_strict = 0;
+    cfg_probe = 0;
     cfg_rto = 24'd60000;
     cfg_retry_limit = 4'd3;
   endtask
@@ -1239,13 +1343,14 @@ module tb_reliability;
 
     timeout_test();
     fast_test();
+    probe_test();
     credit_test();
 
     for (int p = 0; p < NUM_PEERS; p++) drain_peer(p);
     settle();
     compare_all("final");
     check(retx_reported == retx_seen, "every retransmission counted when sent");
-    check(hw_down_seen == 2, $sformatf("%0d retry limit reports, 2 expected", hw_down_seen));
+    check(hw_down_seen == 3, $sformatf("%0d retry limit reports, 3 expected", hw_down_seen));
     // The base advance runs after the last completion, so allow it time
     for (int k = 0; k < 2000 && !rel_idle; k++) @(posedge clk);
     check(rel_idle, "idle at the end");
