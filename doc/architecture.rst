@@ -339,13 +339,22 @@ replaces an earlier one of the same peer. In one cycle, open and down win
 over an arm, and an arm wins over the disarm of a base advance. One arm and
 one disarm go to the wheel a cycle.
 
+An arm from a send or a base advance is a probe when ``cfg_probe`` is not
+zero and is less than ``cfg_rto`` (a registered comparison). A pending probe
+bit per peer goes with the pending arm bit, and the arm carries
+``cfg_probe`` instead of ``cfg_rto`` to the wheel on ``arm_time``. A second
+bit per peer records that the deadline in the wheel is a probe, and the
+expiry stage takes it with the expiry.
+
 At an expiry the unit pulses ``cnt_timeout`` and compares the peer's retry
 count with ``cfg_retry_limit``. At the limit it pulses ``hw_down_*`` and
 marks the peer, so that the down scan retires its open frames with
 RETRY_EXCEEDED. Below the limit it rearms the deadline and queues a read of
 the base frame. The read sends the frame again only when it is still open
 and below the sent PSN, and only then does the retry count rise. Every base
-advance clears the count.
+advance clears the count. The expiry of a probe skips the pulse and the
+limit, rearms with ``cfg_rto`` and queues the read without the timeout
+flag, so the retry count stays.
 
 An ACK that passes the range check with SACK bits left after the mask
 starts a fast round unless its peer is blocked. The round marks the frame at
@@ -377,7 +386,7 @@ vector that is served one a cycle.
 =================  ===  ============================================
 Port               Dir  Meaning
 =================  ===  ============================================
-``cfg_rto``        in   [23:0] timeout, cycles
+``cfg_rto``        in   [23:0] time to the deadline, taken with the arm
 ``arm_valid``      in   set the deadline of ``arm_peer``
 ``arm_peer``       in   [PEER_W-1:0]
 ``disarm_valid``   in   clear the deadline of ``disarm_peer``

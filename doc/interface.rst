@@ -245,7 +245,7 @@ Index  Name                  Counts
 38     WQE_DEST_NOT_UP       WQEs completed with DEST_NOT_UP
 39     WQE_OVER_MTU          WQEs completed with OVER_MTU
 40     WQE_BAD_LKEY          WQEs completed with BAD_LKEY
-41     RETX_TIMEOUT          REQ frames sent again after a timer expiry
+41     RETX_TIMEOUT          REQ frames sent again after a timer or probe expiry
 42     RETX_SACK             REQ frames sent again by fast retransmission
 43     RETRY_LIMIT           destinations taken DOWN at the retry limit
 44     TX_NAK                NAK frames sent
@@ -645,20 +645,22 @@ PSN is ignored, and the frame that carries it is counted once in
 RX_BAD_ACK. Its other bits and its ACK PSN still act.
 
 Each destination has one retransmit deadline, for its oldest unretired sent
-frame. The deadline is RTO cycles after it was last set. It is set when a
-frame is sent while no sent frame of the destination is unretired, when the
-oldest unretired frame retires and a later sent frame remains, and after
-each timeout. It is cleared when no sent frame remains unretired. The timer
-advances in steps of 16 cycles, so an expiry is seen no earlier than RTO
-cycles and no later than RTO + 128 cycles after the deadline was set. Each
-expiry is counted in TIMEOUTS.
+frame. It is set when a frame is sent while no sent frame of the destination
+is unretired, when the oldest unretired frame retires and a later sent frame
+remains, and after each expiry. It is cleared when no sent frame remains
+unretired. A deadline set by a send or a retirement is a probe deadline,
+PROBE cycles after it was set, when PROBE is not zero and is less than RTO.
+Every other deadline is RTO cycles after it was set. The timer advances in
+steps of 16 cycles, so an expiry is seen no earlier than PROBE or RTO cycles
+and no later than 128 cycles after that. Each expiry of an RTO deadline is
+a timeout and is counted in TIMEOUTS.
 
-At an expiry the oldest unretired frame is sent again when it is open (a
+At a timeout the oldest unretired frame is sent again when it is open (a
 frame whose RESP has been received is landing and is not sent again). The
 frame keeps its PSN, its WQEs and its records. It is built again from the
 submission ring's WQEs, and PUT payload is read again from LADDR. Each
 frame sent again in this way raises the destination's retry count by one,
-and the count returns to zero when the oldest unretired frame retires. When an expiry finds the retry count equal
+and the count returns to zero when the oldest unretired frame retires. When a timeout finds the retry count equal
 to RETRY_LIMIT, nothing is sent. The destination goes DOWN instead, each WQE
 of its open frames completes with RETRY_EXCEEDED in ring order, its queued
 WQEs complete with PEER_DOWN, and its answered frames finish normally.
@@ -670,6 +672,17 @@ again at once, the frame at the ACK PSN included. A destination starts at
 most one fast retransmission in any RTO cycles, and a fast retransmission
 does not change the retry count. Every retransmitted frame is counted in
 RETRANSMITS when it is sent.
+
+The expiry of a probe deadline sends the oldest unretired frame again when
+it is open, as a timeout does, and sets an RTO deadline. A probe leaves the
+retry count alone, never takes the destination DOWN and is not counted in
+TIMEOUTS. It recovers, after PROBE cycles instead of RTO, a lost frame that
+no later frame to the destination reveals, the lost ACK of the last frames,
+and a frame whose fast retransmission was lost. PROBE must be longer than
+the round trip under load, because a probe that expires before the ACK of
+the oldest frame arrives sends that frame once more for nothing. A
+destination that stops answering goes DOWN up to PROBE cycles later than
+without probes. PROBE is 0 at reset, which turns probes off.
 
 A retransmitted frame has priority over new REQ frames that the packer has
 not yet offered to TX, and comes after ACK and RESP frames. Up to four new
@@ -993,7 +1006,9 @@ the model keeps the next, sent and base PSNs. The deadline covers the sent
 frames, and an expiry, which may come at any time while it is set, sends the
 oldest unretired frame again when it is open, or takes the destination DOWN
 at the retry limit. As in the reliability engine, only an expiry that sends
-a frame raises the retry count. An ACK whose SACK bit is set sends the open
+a frame raises the retry count. A probe sends the same frame as such an
+expiry and leaves the retry count alone, which the run without the retry
+limit already covers, so probes need no change to the model. An ACK whose SACK bit is set sends the open
 frame at its ACK PSN again. The model checks that:
 
 * every frame executes at most once, and a frame that retires normally has
@@ -1050,8 +1065,8 @@ Writing the model settled these rules:
 
 The model leaves out several records per frame, the response credit, the
 key checks and NAKs, DOWN requested by software in mid-operation, the order
-of retransmissions behind new frames in TX, and all timing (RTO, the timer
-resolution and the spacing of fast retransmissions). It needs about a
+of retransmissions behind new frames in TX, and all timing (RTO, PROBE, the
+timer resolution and the spacing of fast retransmissions). It needs about a
 minute on two threads with channels of two messages. With three messages
 each way it had not finished after five minutes.
 
