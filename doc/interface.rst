@@ -676,9 +676,11 @@ RETRANSMITS when it is sent.
 The expiry of a probe deadline sends the oldest unretired frame again when
 it is open, as a timeout does, and sets an RTO deadline. A probe leaves the
 retry count alone, never takes the destination DOWN and is not counted in
-TIMEOUTS. It recovers, after PROBE cycles instead of RTO, a lost frame that
-no later frame to the destination reveals, the lost ACK of the last frames,
-and a frame whose fast retransmission was lost. PROBE must be longer than
+TIMEOUTS. It recovers, after PROBE cycles instead of RTO, a lost frame whose
+SACK hole comes within RTO cycles of the destination's last fast
+retransmission, a lost frame that no later frame to the destination reveals,
+the lost ACK of the last frames, and a frame whose fast retransmission was
+lost. PROBE must be longer than
 the round trip under load, because a probe that expires before the ACK of
 the oldest frame arrives sends that frame once more for nothing. A
 destination that stops answering goes DOWN up to PROBE cycles later than
