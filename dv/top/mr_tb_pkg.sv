@@ -32,6 +32,7 @@ package mr_tb_pkg;
   localparam int REG_IRQ_TIME = 'h0048;
   localparam int REG_IRQ_STATUS = 'h004C;
   localparam int REG_IRQ_ENABLE = 'h0050;
+  localparam int REG_PROBE = 'h0054;
   localparam int REG_SQ_BASE_LO = 'h0060;
   localparam int REG_SQ_BASE_HI = 'h0064;
   localparam int REG_SQ_SIZE = 'h0068;

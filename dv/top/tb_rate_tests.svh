@@ -381,12 +381,14 @@ task automatic test_rate_loss();
   int episodes;
   int drop;
   int rto;
+  int probe;
   int peers = NODES - 1;
   real rate[2];
   real ratio;
   if (!$value$plusargs("EPISODES=%d", episodes)) episodes = 16;
   if (!$value$plusargs("DROP=%d", drop)) drop = 10;
   if (!$value$plusargs("RTO=%d", rto)) rto = 8192;
+  if (!$value$plusargs("PROBE=%d", probe)) probe = 1024;
   check(peers >= 1, "the rate bench has peers");
   check(episodes >= 6, "enough episodes to leave out the ramp and the drain");
 
@@ -395,6 +397,7 @@ task automatic test_rate_loss();
     hosts[n].configure(4096, 64);
     hosts[n].setup_rings(RING_LOG2, RING_LOG2);
     hosts[n].write_reg(REG_RTO, rto);
+    hosts[n].write_reg(REG_PROBE, probe);
   end
   for (int d = 1; d < NODES; d++) begin
     hosts[0].write_peer(d, PEER_UP, 1);
@@ -414,8 +417,8 @@ task automatic test_rate_loss();
 
     // Drop frames each way between node 0 and every peer
     if (phase == 1) for (int d = 1; d < NODES; d++) net.faults.set_pair(0, d, drop, 0, 0, 0);
-    $display("[%0t] %s: %0d episodes of %0d PUTs of 64 bytes to %0d peers, %0d frames in 1000 dropped each way, RTO %0d",
-             $time, label, episodes, EPISODE, peers, phase == 0 ? 0 : drop, rto);
+    $display("[%0t] %s: %0d episodes of %0d PUTs of 64 bytes to %0d peers, %0d frames in 1000 dropped each way, RTO %0d, PROBE %0d",
+             $time, label, episodes, EPISODE, peers, phase == 0 ? 0 : drop, rto, probe);
     fork
       begin
         for (int e = 0; e < episodes; e++) begin
