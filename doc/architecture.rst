@@ -66,11 +66,59 @@ take in the cycle they are high.
 Register file (``mr_regs``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Decodes the AXI4-Lite port, holds the configuration, the peer table, the key
-table and the counters. ``sq_ring_reset`` and ``cq_ring_reset`` pulse for one
-cycle on a write of SQ_SIZE and CQ_SIZE. ``cnt_inc`` has one bit per counter
-and each bit adds one in that cycle. ``irq_event`` from commit sets
-IRQ_STATUS[0].
+Decodes the AXI4-Lite port and holds the configuration. The counters, the
+key table and the peer table are blocks of their own, each written from the
+applied write and read through the shared two-stage read channel:
+
+=====================  ========================================================
+Block                  Holds
+=====================  ========================================================
+``mr_reg_counters``    50 saturating event counters and six 64-bit byte
+                       counters
+``mr_reg_keys``        the 16 key windows, exported whole on ``key_*``
+``mr_reg_peers``       peer states, pending requests, their scan, and the two
+                       copies of the peer MAC and IP RAM
+=====================  ========================================================
+
+``sq_ring_reset`` and ``cq_ring_reset`` pulse for one cycle on a write of
+SQ_SIZE and CQ_SIZE. ``cnt_inc`` has one bit per counter index, and each bit
+of an event counter adds one in that cycle. ``cnt_bytes`` adds up to 8,191
+bytes a cycle to each byte counter. A byte counter adds into its low word and
+carries into the high word a cycle later, so a read of the low word captures
+the high word with that carry added, and the pair read is always one value.
+``irq_event`` from commit sets IRQ_STATUS[0].
+
+Each lane gathers its events into a 64-bit ``cnt_inc`` and six 13-bit
+``cnt_bytes`` lanes, and every event leaves its unit from a register:
+
+=========================  ====================================================
+Unit                       Events
+=========================  ====================================================
+``mr_rx_check``            receive drops and RX_FRAMES, from stage e5
+``mr_rx_parser``           RX_REQ, RX_RESP, RX_ACK, RX_THROTTLE and the length
+                           of each accepted frame, a cycle after the verdict,
+                           in the same cycle as RX_FRAMES
+``mr_tx_arb_beat``         TX_REQ, TX_RESP, TX_ACK, TX_THROTTLE and the frame
+                           length (IPv4 total length + 14, taken with the
+                           first beat), a cycle after the last beat
+``mr_rel_ack``             RX_BAD_ACK, and RX_ACK_UNSENT or RX_ACK_RETIRED from
+                           bit 23 of the ACK PSN minus the sent PSN
+``mr_rel_retx``            RETX_TIMEOUT or RETX_SACK as a frame leaves the
+                           output queue for the packer, the cause kept in the
+                           queue entry
+``mr_reliability``         RETRANSMITS as the first beat of a frame sent again
+                           is reported
+=========================  ====================================================
+
+The lane routes the frame length to the byte lane of the frame's type, and
+the byte counter adds it to its low word, so no stage holds more than one
+32-bit add. ``mr_lane_counters_chk`` checks that every accepted frame has
+one type, that bytes come only with their frame, that each bad ACK PSN lies
+on one side, and that no more frames are sent again than were handed on.
+
+A key word is written in the cycle that ``bvalid`` rises, so a WQE that the
+decoder takes in the cycle of the B handshake or later is checked against
+it, two cycles ahead of the specification's limit.
 
 Peer state changes are reported as one-cycle pulses: ``peer_open_*`` when a
 peer enters UP (units clear their per-peer state for it: PSNs, windows,
@@ -110,10 +158,33 @@ request, in request order. Port 1 has priority when both want the same bank.
 Decoder (``mr_wqe_decode``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Applies the validation of doc/interface.rst in a short pipeline, one WQE a
-cycle. ``m_dec_blocks`` is the number of blocks the WQE occupies, as the
-fetcher took it. ``m_dec_status`` is OK or the first failing check.
-``cnt_wqe_error`` pulses once per failing WQE.
+Applies the validation of doc/interface.rst, one WQE a cycle. Checks 1 to 9
+are decided as the header is taken, except the wrap of RADDR + LENGTH, whose
+carry is added in the next cycle. Check 10 runs in ``mr_key_check``, which
+samples the key table as the header is taken and gives its verdict
+``MR_KEY_CHECK_LATENCY`` (2) cycles later, with no backpressure:
+
+=====  ==============================================================
+Stage  Key check step
+=====  ==============================================================
+1      select the window by LKEY[3:0], compare tag and rights, and
+       take LADDR − base (low word), length − LENGTH and base + length
+       (low word)
+2      the high words of LADDR and base are equal, or one apart when
+       the low word borrowed, the offset is at most length − LENGTH,
+       and the window does not end past 2\ :sup:`64`
+=====  ==============================================================
+
+The decoded WQE and its status go straight to ``m_dec_*`` when the result
+FIFO (four entries) is empty, and wait in it otherwise. A header is taken
+only while fewer than four WQEs are accepted and not yet handed on, so the
+key check never meets a full FIFO. ``m_dec_blocks`` is the number of blocks
+the WQE occupies, as the fetcher took it. ``m_dec_status`` is OK or the
+first failing check. ``cnt_wqe_error`` pulses once per failing WQE, and
+``cnt_wqe_bad`` has one bit per status, BAD_OPCODE to BAD_LKEY, for
+counters 32 to 40.
+
+The responder will reuse ``mr_key_check`` for the record key checks.
 
 Issue window (``mr_issue_window``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -259,7 +330,8 @@ PSN is below 255 and below the peer's credit window.
   bits at or above the sent PSN are cleared and the ACK is counted once,
   while the rest of it still acts. Open PUT-only frames below the ACK PSN or
   with a SACK bit retire. Only a move out of open acts. ``s_ack_throttle``
-  on an accepted ACK halves the peer's credit window.
+  on an accepted ACK halves the peer's credit window, at most once a
+  credit period.
 * ``s_rchk_*``: a RESP for an open sent frame with response records moves it
   to answered and ``rchk_ok`` is 1; otherwise ``rchk_ok`` is 0 and
   ``cnt_dup_resp`` or ``cnt_stray_resp`` pulses. ``rchk_rvalid`` rises with
@@ -399,10 +471,12 @@ Port               Dir  Meaning
 
 ``mr_rel_credit`` keeps the credit window of each peer (9 bits, 1 to 256)
 on ``credit_window`` (peer p in bits ``[9p +: 9]``). ``peer_open_*`` sets it
-to ``cfg_credit_max`` (0 acts as 1, above 256 as 256), ``throttle_valid``
-halves ``throttle_peer``'s window (at least 1), and a tick every
-``cfg_credit_period`` cycles grows by one every window whose peer had no
-throttle since the previous tick, up to ``cfg_credit_max``.
+to ``cfg_credit_max`` (0 acts as 1, above 256 as 256). A quiet bit per
+peer is set at every tick and at ``peer_open_*``, and cleared by
+``throttle_valid``. A throttle halves ``throttle_peer``'s window (at least
+1) only while its quiet bit is set, so the window halves at most once per
+period. A tick every ``cfg_credit_period`` cycles grows by one every window
+whose quiet bit is still set, up to ``cfg_credit_max``.
 
 =====================  ===  ============================================
 Port                   Dir  Meaning
@@ -506,16 +580,46 @@ count of accepted, uncompleted frames. ``s_cls_*`` classifies as
 doc/interface.rst states (0 accept, 1 executing, 2 duplicate, 3 out of
 window) and sets the received bit on accept; ``cls_rvalid`` rises with the
 result, in request order. ``cmp_*`` marks a frame completed and advances the
-ACK PSN over the completed run, clearing the bits it passes. ``ack_rd_peer``
-selects the source whose ACK PSN and SACK bitmap (completed bits of ACK PSN
-+ 1 to + 64) appear on ``ack_rd_*`` in the next cycle. ``src_busy`` marks
-sources with an accepted, uncompleted frame.
+ACK PSN over the completed run, clearing the bits it passes. ``src_busy``
+marks sources with an accepted, uncompleted frame.
 
-The ACK PSN advances a few cycles after a completion. ACK requests from the
-responder therefore pass through the window (``s_ackreq_*``), which holds
-each one until no completion or advance of its source is pending and then
-passes it to the TX arbiter (``m_ackreq_*``). An ACK built earlier would
-carry a stale ACK PSN, and nothing would send a later one.
+TX does not read the bitmaps. Each source has a report register that holds
+an ACK PSN and a SACK bitmap, and ``ack_rd_peer`` selects the source whose
+report appears on ``ack_rd_*`` in the next cycle. An accept, a completion or
+an advance marks its source stale, and a refresh pipeline takes one stale
+source a cycle, round robin, so a stale source waits at most one cycle for
+each source:
+
+==========  ==============================================================
+Stage       Work
+==========  ==============================================================
+pick        chooses the stale source after the last one taken
+copy        registers the source's ACK PSN and its received and completed
+            bitmaps
+shift       rotates both bitmaps to start at the ACK PSN with a log
+            shifter, and keeps the completed bits of ACK PSN + 1 to + 64
+            and the received bits of ACK PSN to + 63
+mask        marks the received, uncompleted bits (the received bit alone at
+            the ACK PSN), clears every completed bit at or above the first
+            of them by a 64-bit prefix OR, and writes the report
+==========  ==============================================================
+
+A report is the state of one cycle, so its ACK PSN and bitmap agree, and
+the reports of a source are written in order and only move forward. A
+change reaches the report four cycles after it reaches the window, at the
+earliest. An open clears the report with the window and drops a refresh of
+that source in flight. The copy is registered before the shift because
+selecting and rotating the bitmaps in one cycle became the unit's worst
+path in synthesis.
+
+The ACK PSN advances a few cycles after a completion, and the report a few
+cycles after that. ACK requests from the responder therefore pass through
+the window (``s_ackreq_*``), which holds each one until the report of its
+source covers every completion and advance and then passes it to the TX
+arbiter (``m_ackreq_*``). An ACK built earlier would carry a stale ACK PSN,
+and nothing would send a later one. Accepts do not hold a request, so that
+a source that keeps sending still gets its ACKs. Such an ACK may carry a
+report taken before the latest accepts.
 
 Responder (``mr_responder``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -533,6 +637,16 @@ pulses ``cmp_*`` to the receive window, then either ``ack_req_*`` (frame
 without response records) or a job on ``m_job_*`` naming the frame's source,
 PSN and response record count. A duplicate frame writes nothing, executes no
 atomic and completes at once in order.
+
+``peer_req_busy`` marks a peer while its frame is offered on ``s_req_*``
+and from then until the frame's ACK request is pulsed or its job is taken
+on ``m_job_*``. It is a count per peer, registered before it leaves the
+unit. A duplicate holds no entry of the receive window, and nothing in the
+RESP builder before its descriptors are stored, so without this bit its
+peer could reopen under it. Its descriptors would then be stored in the new
+session and its RESP, with the old PSN, sent with the new epoch. A
+duplicate job whose records all found the pool full would only be dropped
+by the builder, but it too waited in the 4-entry job queue unmarked.
 
 The responder is made of four modules:
 
@@ -714,6 +828,22 @@ Data frames carry the ACK fields of their peer but do not clear the bit,
 because the state they carry can have been read before the request. In
 the 512-bit build the header is exactly the first beat.
 
+``mr_tx_arb`` connects two modules. The header of the next frame passes
+between them as separate fields, together with ``next_valid`` and
+``next_type``, and the output part answers with ``take_head`` when the
+first beat loads.
+
+====================  ========================================================
+Module                Contents
+====================  ========================================================
+``mr_tx_arb_head``    pending ACKs and the ACK pick, the class counts, the
+                      build stages with the peer lookup and checksum, the
+                      class queues and the class choice at the boundary
+``mr_tx_arb_beat``    the kept ACK state and its window reads, the header
+                      patch, the beat and body stream, the sent reports and
+                      the frame counters
+====================  ========================================================
+
 Memory port (``mr_axi_port``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -749,16 +879,16 @@ Cycle  Step
 0      the register file takes SQ_TAIL, and the fetcher sees it at once
 4      the fetcher issues the ring read
 120    the last ring beat returns and is written to the WQE image
-132    the payload read is issued
-248    the last payload beat returns
-254    the first TX beat (the header) is sent
+133    the payload read is issued
+249    the last payload beat returns
+255    the first TX beat (the header) is sent
 =====  ================================================================
 
-Between cycles 120 and 132, the header passes the fetcher's queue (bypassed
-while empty), the one-stage decoder and the issue window, the queue marks the
+Between cycles 120 and 133, the header passes the fetcher's queue (bypassed
+while empty), the decoder with its two-stage key check and the issue window, the queue marks the
 peer non-empty from its append FIFO, the scheduler picks the peer, formation
 pops the slot, the WQE image is read in two cycles and the payload read is
-issued from the image data. Between cycles 248 and 254 the data is realigned
+issued from the image data. Between cycles 249 and 255 the data is realigned
 into the payload buffer, the frame is offered, its first row is read from
 the buffer in one cycle, and the TX arbiter builds the header with its
 checksum.
@@ -1025,9 +1155,12 @@ included. An entry that is not accepted stops the pair there.
   ``trk_*`` with ``trk_done`` and never dispatched. A FENCE flag on a failed
   WQE still starts an epoch, and a failed atomic takes no sequence number.
 * Lane room. A dispatched WQE goes to lane ``(DEST ^ NODE_ID) & 1``. Each
-  lane has an append FIFO in the issue window that takes two entries a
-  cycle, and its ``ready[1]`` means room for two. Two WQEs for the same lane
-  are accepted in one cycle when that lane has room for both.
+  lane has an append FIFO of four entries in the issue window that takes two
+  entries a cycle, and its ``ready[1]`` means room for two. Two WQEs for the
+  same lane are accepted in one cycle when that lane has room for both. Four
+  entries let ``ready[1]`` come from the registered count alone and still
+  take a pair in every cycle in which the packer takes two. With two
+  entries, a lane would take a pair only every other cycle.
 
 Each lane's packer takes up to two appends a cycle on ``s_app_*`` into its
 own append FIFO, which writes the two copies of the next-slot RAM one slot a
@@ -1037,11 +1170,14 @@ absorbs pairs.
 
 The dispatch bound (``QUEUE_LIMIT``, 128) holds per lane. A lane's
 ``s_app_ready[0]`` is low while 128 of its slots wait unformed for open
-destinations, and ``s_app_ready[1]`` while 127 do, counting its append FIFO.
-The open-count scan of a lane visits one of its 64 peers a cycle, so a
-change of state is counted within 65 cycles. A WQE whose lane is at the
-bound stops the pair, even when the other lane has room, because dispatch
-keeps ring order.
+destinations, and ``s_app_ready[1]`` while 127 do, counting the packer's
+append FIFO. The issue window's append FIFO of the lane is not counted, so
+up to 132 dispatched slots of a lane wait unformed for open destinations,
+as doc/interface.rst states. The open-count scan of a lane visits one of its
+64 peers a cycle and applies a change to the count in the cycle after the
+visit, so a change of state is counted within 65 cycles. A WQE whose lane
+FIFO is full stops the pair, even when the other lane has room, because
+dispatch keeps ring order.
 
 The per-epoch counts take the dispatch of up to two WQEs and the
 ``formed_*`` and ``retired_*`` reports of both lanes. The two lanes can
@@ -1053,6 +1189,38 @@ sees one add and one subtract in a stage. A late subtract only delays
 records of the next epoch only while ``form_next_ok`` is high and neither
 lane has ``resp_held``, because a GET of the current epoch in one lane can
 land in the buffer that a PUT of the next epoch in the other lane reads.
+
+WQEs held across a DOWN
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The decoder checks that the destination is UP as it takes the header. A WQE
+that passes can then wait before it reaches its lane's queue: in the key
+check stages, in the decoder's result FIFO, as the pair offered to the issue
+window, and in the issue window's lane FIFO. It waits longest when the pair
+is stopped by a full lane FIFO of the other lane. If its peer goes DOWN
+meanwhile, ``peer_down_*`` flushes a queue that does not hold the WQE yet,
+and the peer can be quiet at once. Software could then bring the peer UP
+with a new epoch, and the WQE would be sent in the new session and complete
+OK where doc/interface.rst requires PEER_DOWN.
+
+The large build counts these WQEs in ``peer_busy``. The decoder and the
+issue window drive ``peer_held`` with one bit a peer, set for every peer
+that has a WQE that passed its UP check, from the decoder's take to the
+output of its lane FIFO. The bit must cover a WQE from the cycle after its
+UP check until the packer's ``peer_tx_busy`` covers it, with no cycle
+between. Because the peer cannot leave DOWN while the bit is set, the WQE
+reaches the packer queue while the peer is still DOWN. The scheduler forms
+every queued slot of a peer that is not UP into a flush frame, so
+reliability completes the WQE with PEER_DOWN.
+
+Marking the held WQEs at the DOWN is not used. Every held entry would need a
+mark bit and a compare with each ``peer_down_*``, and a marked slot could
+reach the packer after its peer is UP again, where no path flushes the slot
+of a peer that is UP. Counting adds only the decode of the 16 held entries
+(four in the decoder and four in a lane FIFO, for each way and lane) and
+reuses the flush. In exchange, a reopen waits until the held WQEs of the
+peer reach the packer. That needs formation to other open destinations and,
+for a WQE that waits behind a fence, the retirement of the current epoch.
 
 Commit
 ~~~~~~
@@ -1121,12 +1289,19 @@ mask of the older contexts of the same hash.
   to the owning lane on ``lock_grant``.
 
 Atomics of one lock are therefore granted one at a time, in the order in
-which they took contexts, and in lane order within a cycle. A context
-releases its lock after its write has its B response, or after its read for
-a CAS that writes nothing. The next atomic of the lock reads on its own
-lane's master after that, which needs the memory to show a write to reads of
-both masters once its B response has returned. doc/interface.rst states
-this requirement.
+which they took contexts, and in lane order within a cycle. A lane's queue
+head takes contexts in arrival order, so atomics of one lock from one lane
+are granted in the order they reached that lane. Between the lanes the order
+is that of taking contexts, which depends on the free contexts of each lane
+and not on arrival. At node 0, a FADD from source 4 can wait in lane 0's
+queue while eight FADDs of another lock fill lane 0's contexts, and a FADD
+to the same word from source 3 that arrives later on lane 1 takes a free
+context and is granted first. doc/interface.rst therefore leaves the order
+between ports free. A context releases its lock after its write has its B
+response, or after its read for a CAS that writes nothing. The next atomic
+of the lock reads on its own lane's master after that, which needs the
+memory to show a write to reads of both masters once its B response has
+returned. doc/interface.rst states this requirement.
 
 The DR23 case runs as follows. At node 0, sources 2 and 3 belong to lanes 0
 and 1. Both send a FADD of 1 to word W, and both heads take contexts in cycle
@@ -1344,20 +1519,41 @@ last, which meets the budget down to one record a frame. This is the
 tightest figure of the build, and the lane's unit rate test must measure it.
 
 The payload tags come from 0.82 to 0.86 reads a cycle over a round trip of
-about 125 cycles. Requests in flight follow from Little's law. A PUT lives
-about 640 cycles from the doorbell to its CQE's B response (two memory
-latencies before its first beat, the HOLD time, the peer's write and the
-CQE write), so 1.711 a cycle need about 1,095 slots' worth of requests,
-which the 1,365 inline PUTs a 4,096-block ring holds.
+about 125 cycles. Requests in flight follow from Little's law. A non-inline
+PUT lives about 640 cycles from the doorbell to its CQE's B response (two
+memory latencies before its first beat, the HOLD time, the peer's write and
+the CQE write). An inline PUT needs no payload read and lives about 525
+cycles, so 1.711 a cycle need about 900 in flight.
 
-The rate test uses inline PUTs. A non-inline 64-byte PUT takes a whole
-1,024-bit beat of its lane's R channel for 64 bytes of payload, so PUTs need
-2.04 to 2.14 beats a cycle against the two R channels' 2. Even with both
-R channels always busy, they would carry at most 1.6 PUTs a cycle, which is
-78.4% of the wire rate at 16 records a frame and 74.8% at 64. An inline PUT
-brings its data with the ring read, 0.75 beats for each PUT, so the R
-channels run at 61% to 64% and the payload pipeline is not needed. The test
-also reports the non-inline figure, which has no target.
+An inline PUT takes three blocks, so a 4,096-block ring holds 1,365 and an
+episode takes 1,536 blocks. The rate bench posts an episode only when all of
+it fits, which is when at most 2,560 blocks (853 PUTs) are outstanding.
+Inline PUTs in flight therefore run from 853 just before a doorbell to
+1,365 just after it, about 1,109 on average. The average is about 23% above
+the 900 needed, and would still carry 1.73 PUTs a cycle at the non-inline
+life of 640 cycles. Just before a doorbell the count is 5% below the need,
+so the lane queues can run short for a while in each episode, and the rate
+test must report its lowest and mean ring occupancy beside the rate.
+
+The rate test uses inline PUTs, as the plan of the project sets
+(Meadowlark-RMA architecture, Budgets), and reports the non-inline figure
+beside it without a target. A non-inline 64-byte PUT with a 64-byte aligned
+LADDR costs 1.25 read beats, a whole 1,024-bit beat for its payload and a
+quarter of a ring line for its WQE. The two R channels carry 2 beats a
+cycle, so at most 1.6 non-inline PUTs a cycle. A frame of n records costs
+80 + 84/n wire bytes a PUT, so 1.6 PUTs a cycle give 136.4 bytes a cycle at
+16 records a frame (78.4% of 173.9) and 74.8% at 64. The target is reached
+only with frames of 12 records or fewer. Each master is also overloaded on
+its own, with 0.82 to 0.86 beats a cycle of its lane's payload reads and
+0.20 to 0.21 of ring reads, 1.02 to 1.07 in all. An inline PUT brings its
+data with the ring read, 0.75 beats for each PUT, so the R channels run at
+61% to 64% and the payload pipeline is not needed.
+
+Merging the payload reads of PUTs whose LADDRs share a 128-byte line would
+raise the non-inline figure, and it is not built. It helps only when
+software places neighbouring payloads in one line, and in the rate bench
+consecutive slots go to different lanes, so a merged beat would have to be
+written into the payload buffers of both lanes.
 
 Modules and ports
 ~~~~~~~~~~~~~~~~~
@@ -1373,7 +1569,8 @@ Module                      Change
                             doc/interface.rst with P = 2 and D = 1,024
 ``mr_engine``               derives ``WAYS`` and ``LANE_PEERS``, holds
                             ``mr_rel_credit``, ``mr_atomic_lock`` and
-                            ``mr_replay_cache``, sums the counters
+                            ``mr_replay_cache``, sums the counters, ORs
+                            ``peer_held`` into ``peer_busy``
 ``mr_regs``                 ``cnt_add`` [63:0], ``hw_down_*`` and
                             ``peer_addr_*`` per lane
 ``mr_sq_fetch``             ``NUM_PORTS``, ``WAYS``, read client and
@@ -1381,11 +1578,12 @@ Module                      Change
                             walk, ``m_wqe_*`` pair
 ``mr_wqe_store``            eight banks, ``img_wr_*`` per master
 ``mr_wqe_decode``           ``WAYS``, ``s_wqe_*`` and ``m_dec_*`` pairs,
-                            ``cnt_wqe_error`` [WAYS-1:0]
+                            ``cnt_wqe_error`` [WAYS-1:0], ``peer_held``
+                            out
 ``mr_issue_window``         ``WAYS``, ``NUM_PORTS``, ``cfg_node_id``, pair
                             inputs, ``trk_*`` pair, an ``m_app_*`` pair per
                             lane, ``formed_*`` and ``retired_*`` per lane,
-                            ``atomic_commit`` [1:0]
+                            ``atomic_commit`` [1:0], ``peer_held`` out
 ``mr_commit``               ``WAYS``, ``NUM_PORTS``, ``trk_*`` pair,
                             ``s_done_*`` and ``result_*`` per lane,
                             ``atomic_commit`` [1:0]

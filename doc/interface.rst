@@ -263,18 +263,28 @@ Index  Name                  Counts
 60–61  RX_ACK_BYTES          bytes of ACK and NAK frames accepted (64 bits)
 =====  ====================  ======================================================
 
-In this release the register file has counters 0 to 31 only. Counters 17,
-18, 19, 30 and 31 stay at zero, because the record key checks, NAKs, the
-second port and the split of RX_BAD_ACK are not built yet, and indexes 32 to
-63 read as zero.
+In this release every counter counts except 17, 18, 19 and 44, which stay
+at zero because the record key checks, NAKs and the second port are not
+built. RETRY_LIMIT counts every destination that the hardware takes DOWN,
+which only the retry limit does while NAKs are not built.
 
 Frame bytes are counted as they cross the stream port, from the destination
 MAC address to the last payload byte. A frame is counted as sent when the MAC
 takes its last beat, and as accepted when it passes the receive checks
 (RX_FRAMES), before the PSN window or any later step decides what to do with
-it. RX_FRAMES equals RX_REQ + RX_RESP + RX_ACK, and RETRANSMITS equals
-RETX_TIMEOUT + RETX_SACK. WQE_ERRORS equals the sum of counters 32 to 40. In the large build every
-counter counts the events of both ports, so it can rise by two in a cycle.
+it. TX_THROTTLE and RX_THROTTLE count frames of every type. RX_FRAMES equals
+RX_REQ + RX_RESP + RX_ACK, and WQE_ERRORS equals the sum of counters 32 to
+40. RX_BAD_ACK equals RX_ACK_UNSENT + RX_ACK_RETIRED plus the frames counted
+for a SACK bit at or above the sent PSN.
+
+RETX_TIMEOUT and RETX_SACK count a frame when the reliability engine hands
+it on to be sent again, and RETRANSMITS counts it when the MAC takes its
+first beat. Their sum therefore leads RETRANSMITS while such a frame waits,
+and it stays above RETRANSMITS when the destination leaves UP before the
+frame is sent, because the frame is then dropped. While the engine is idle
+and no destination has left UP, RETRANSMITS equals RETX_TIMEOUT + RETX_SACK.
+In the large build every counter counts the events of both ports, so it can
+rise by two in a cycle.
 
 Interrupt
 ~~~~~~~~~
@@ -321,10 +331,10 @@ A pending request takes effect at most one cycle per peer after the peer
 becomes quiet. A write of DOWN to a DOWN peer leaves a pending request in
 place. The MAC and IP words have no reset value and must be written before
 the peer is brought UP. A peer is quiet when the requester has no frame
-descriptor for it in the
-answered state, the responder has no accepted frame from it that has not
-completed, no RESP frame to it is queued or being built, and TX holds no frame
-or payload read for it. A pending request to leave DOWN is replaced by a later
+descriptor for it in the answered state, the responder holds no REQ frame
+from it (accepted or duplicate) that has not completed, no RESP job or RESP
+frame to it is queued or being built, and TX holds no frame or payload read
+for it. A pending request to leave DOWN is replaced by a later
 write, and software polls STATE to see it take effect.
 
 Effects of DOWN (a WQE that the decoder sees while its peer goes DOWN may
@@ -356,9 +366,10 @@ An access of LENGTH bytes at address A with key K passes the key check when
 window K[3:0] is valid, its tag equals K[15:4], A is at least the base,
 A + LENGTH is at most base + length (both sums taken without wrapping past
 2\ :sup:`64`, so a sum that would wrap fails) and the window grants the
-access's right. The decoder checks local keys (see Validation), and the
-responder checks the remote key of every record of a new REQ frame (see
-Protection).
+access's right. A sum of exactly 2\ :sup:`64` does not wrap, so a window or
+an access may end at the last byte of the address space. The decoder checks
+local keys (see Validation), and the responder checks the remote key of
+every record of a new REQ frame (see Protection).
 
 Each word of an entry takes effect on its own, from the second cycle after
 the write's B response, and a check that has passed is never repeated. So
@@ -522,7 +533,9 @@ Offset   Bytes  Field
                 NAK, the refused PSN
 51       3      ACK PSN: every REQ PSN from the destination below it is completed
 54       8      SACK bitmap: bit i (bit 0 in byte 61) set when PSN ACK PSN + 1 + i
-                is completed
+                is completed, the frame at the ACK PSN has not been received,
+                and no PSN between the two has been received and not yet
+                completed
 62       1      record count, 0 to 64
 63       1      NAK record index: in a NAK frame the first refused record, else 0
 =======  =====  ======================================================================
@@ -571,9 +584,9 @@ Dispatch and packing
 ~~~~~~~~~~~~~~~~~~~~
 
 Each valid WQE is appended to a queue for its destination. Several requests
-for one destination are packed into one REQ frame, in ring order. At most 128
-requests wait in the queues of open destinations before they are formed into
-frames (see Dispatch bound below), and further WQEs wait in the ring until
+for one destination are packed into one REQ frame, in ring order. A bounded
+number of requests wait in the queues of open destinations before they are
+formed into frames (see Dispatch bound below), and further WQEs wait in the ring until
 formation takes some. This keeps the requests of a later doorbell out of the
 frames of an earlier one, so that completions return in step with
 submission. A frame is
@@ -597,8 +610,8 @@ frame if an ACK is waiting, otherwise a RESP frame if one is waiting,
 otherwise a REQ frame. A frame that has started is never interrupted, and the
 frames of one class leave in the order they were offered to TX.
 
-An ACK request reaches TX in the cycle after the receive window has moved its
-ACK PSN over the frame that completed at the responder (``ack_req_valid`` of
+An ACK request reaches TX once the ACK state that the receive window gives
+TX covers the frame that completed at the responder (``ack_req_valid`` of
 the TX arbiter). Count the cycles from that cycle to the cycle in which the
 MAC takes the first beat of the next ACK frame, leaving out every cycle in
 which ``tvalid`` is high and ``tready`` low. The count is at most R + 4,
@@ -652,8 +665,8 @@ unretired. A deadline set by a send or a retirement is a probe deadline,
 PROBE cycles after it was set, when PROBE is not zero and is less than RTO.
 Every other deadline is RTO cycles after it was set. The timer advances in
 steps of 16 cycles, so an expiry is seen no earlier than PROBE or RTO cycles
-and no later than 128 cycles after that. Each expiry of an RTO deadline is
-a timeout and is counted in TIMEOUTS.
+and no later than 128 cycles after that. The expiry of an RTO deadline is a
+timeout. Every expiry, a probe's included, is counted in TIMEOUTS.
 
 At a timeout the oldest unretired frame is sent again when it is open (a
 frame whose RESP has been received is landing and is not sent again). The
@@ -668,15 +681,18 @@ WQEs complete with PEER_DOWN, and its answered frames finish normally.
 An ACK that passes the range check and has a non-zero SACK bitmap starts a
 fast retransmission. Every open frame below the sent PSN, from the ACK PSN
 up to the PSN of the highest set SACK bit, whose own bit is clear is sent
-again at once, the frame at the ACK PSN included. A destination starts at
-most one fast retransmission in any RTO cycles, and a fast retransmission
-does not change the retry count. Every retransmitted frame is counted in
-RETRANSMITS when it is sent.
+again at once, the frame at the ACK PSN included. By the rule of the SACK
+field, the responder had not received any of these frames when it took the
+ACK state that the frame carries, so a frame that completes late at the
+responder is not sent again. A destination starts at most one fast
+retransmission in any RTO cycles, and a fast retransmission does not change
+the retry count. Every retransmitted frame is counted in RETRANSMITS when it
+is sent.
 
 The expiry of a probe deadline sends the oldest unretired frame again when
 it is open, as a timeout does, and sets an RTO deadline. A probe leaves the
-retry count alone, never takes the destination DOWN and is not counted in
-TIMEOUTS. It recovers, after PROBE cycles instead of RTO, a lost frame whose
+retry count alone and never takes the destination DOWN, and the frame it
+sends is counted in RETX_TIMEOUT. It recovers, after PROBE cycles instead of RTO, a lost frame whose
 SACK hole comes within RTO cycles of the destination's last fast
 retransmission, a lost frame that no later frame to the destination reveals,
 the lost ACK of the last frames, and a frame whose fast retransmission was
@@ -715,28 +731,43 @@ Credit window
 The responder sets THROTTLE in every frame it sends while its RX buffer
 holds more than RX_THROTTLE bytes. The requester keeps a credit window per
 destination, counted in frames. It is CREDIT_MAX (1 to 256; 0 acts as 1)
-when the destination goes UP. Every accepted frame from the destination
-with THROTTLE set halves it, rounding down, to no less than 1. A credit tick
-comes every CREDIT_PERIOD cycles, and at a tick the window of each
-destination that sent no THROTTLE bit since the tick before grows by one,
-up to CREDIT_MAX. CREDIT_PERIOD 0 stops the regrowth. A change of
-CREDIT_MAX takes effect at the next tick, which also lowers every larger
-window to it. Formation to a destination stops while the frames from its
-oldest unretired PSN to its last formed PSN fill its window, and resumes
-when retirement or regrowth makes room. A frame formed before a halving is
-still sent.
+when the destination goes UP. A credit tick comes every CREDIT_PERIOD
+cycles, and the cycles from one tick to the next form a credit period. The
+first accepted frame with THROTTLE set from a destination in a period halves
+its window, rounding down, to no less than 1. Later THROTTLE frames from it
+in the same period leave the window as it is. At a tick the window of each
+destination that sent no THROTTLE frame in the period that the tick ends
+grows by one, up to CREDIT_MAX. A THROTTLE frame accepted in the cycle of a
+tick counts in the period that the tick ends, and a destination that goes UP
+starts a new period of its own. CREDIT_PERIOD 0 stops the ticks, so a
+window then halves at most once after its destination goes UP and never
+grows. A change of CREDIT_MAX takes effect at the next tick, which also
+lowers every larger window to it.
+
+Formation to a destination stops while the frames from its oldest
+unretired PSN to its last formed PSN fill its window, and resumes when
+retirement or regrowth makes room. A frame formed before a halving is still
+sent.
 
 Dispatch bound
 ~~~~~~~~~~~~~~
 
-Requests wait unformed in the queue of their destination. Dispatch takes
-the next WQE in ring order while fewer than 128 requests wait unformed for
-destinations that are open (UP, with room in their credit window and below
-the 256-frame limit). Requests queued for a destination that is not open do
-not count, so a destination that stops taking frames never stops dispatch
-and formation for the others while ring slots remain. A destination's open
-state is sampled by a scan of one destination a cycle, so a change is
-counted within 32 cycles.
+Requests wait unformed in the queue of their destination. A dispatched
+request passes through an append FIFO of two entries before the packer
+takes it into the count of requests that wait unformed for destinations that
+are open (UP, with room in their credit window and below the 256-frame
+limit). The packer takes a request only while that count is below 128, and
+dispatch takes the next WQE in ring order while the append FIFO has room.
+Requests in the append FIFO are dispatched but not counted, so up to 130
+dispatched requests wait unformed for open destinations. Requests queued for
+a destination that is not open do not count, so a destination that stops
+taking frames never stops dispatch and formation for the others while ring
+slots remain.
+
+A destination's open state is sampled by a scan of one destination a cycle,
+and the count follows a change within 33 cycles. A destination that opens
+brings its whole queue into the count, which can then pass 128. The packer
+takes nothing more until formation brings the count below 128 again.
 
 Responder
 ~~~~~~~~~
@@ -904,10 +935,20 @@ on. A destination has one credit window, one PSN space and one queue, all
 served through its port. Each port chooses ACK, RESP and REQ frames at its
 own frame boundaries under the rules of Dispatch and packing. A frame is at
 most 41 beats of 128 bytes, so the ACK wait count of a port never exceeds
-45. The dispatch bound holds per port: a WQE is dispatched while fewer than
-128 requests wait unformed for the open destinations of its port, and a
-change of a destination's open state is counted within 64 cycles. A WQE
-whose port is at the bound waits, and so does every later WQE.
+45. The dispatch bound holds per port. Each port has its own count of
+requests that wait unformed for its open destinations and its own append
+FIFO of four entries, so up to 132 dispatched requests of a port wait
+unformed for its open destinations. The count of a port follows a change of open state within 65
+cycles. A WQE whose port's append FIFO is full waits, and so does every later
+WQE, even when the other port has room.
+
+The large build reaches its rate only when the destinations in use are split
+between the ports. A destination's port is fixed by its node id, so a set of
+destinations that all have the same parity of p ^ NODE_ID is served by
+one port, and the other port carries nothing. For example, node 0 sending
+to nodes 2, 4, ..., 32 uses port 0 alone and can reach at most half the wire
+rate of both ports. The rate target counts both ports and is measured with
+the destinations split evenly.
 
 The masters carry this traffic:
 
@@ -922,9 +963,9 @@ the responder, RESP data writes, atomics
 ================================================  =========================
 
 Both masters address one memory. A write must be visible to reads on both
-masters once its B response has returned. Atomics on one word from peers of
-both ports are serialized in that order, and a CQE on master 0 can follow
-GET data written through master 1.
+masters once its B response has returned. The serialization of atomics on
+one word from peers of both ports relies on this, and so does a CQE on master
+0 that follows GET data written through master 1.
 
 Up to two WQEs complete in one cycle. Their CQEs still take consecutive CQ
 positions in ring order and may share a beat. When the ring has room for one
@@ -932,10 +973,14 @@ CQE only, the second waits, and CQ_FULL_STALLS counts the cycles in which
 the oldest WQE not yet completed is done and waits for room.
 
 The responder holds up to 8 atomics for each port. Atomics that map to one
-lock execute one at a time in the order in which they reach the responder,
-whichever port they come from, and two that reach it in the same cycle go
-in port order, port 0 first. There is one replay cache for both ports, with
-32 entries for each of the 128 sources.
+lock still execute one at a time, whichever port they come from, so the
+results on a word form one serialization. Atomics of one lock that arrive on
+the same port execute in the order in which they reach that port's
+responder. Between atomics of the two ports the order is free. An atomic
+from one port can execute before an atomic of the same lock that reached the
+other port earlier, for example while the other port's 8 atomics are all
+held. There is one replay cache for both ports, with 32 entries for each of
+the 128 sources.
 
 Ordering
 --------
@@ -1000,7 +1045,9 @@ each way that lose, duplicate and reorder. The requester forms a PUT, a FADD
 and a fenced PUT, and after both ends reopen the link with a new epoch a
 second FADD. The fence also waits for a frame of the earlier fence epoch at
 another destination, which retires at any time, so a formed frame can wait
-at the base PSN without being sent.
+at the base PSN without being sent. The responder completes the frames it
+has accepted in any order, and sets the SACK bit by the rule of the SACK
+field in Frame format.
 
 The requester follows the rules of Retransmission and Credit window above.
 A frame takes its PSN when it is formed and is sent later, in PSN order, so
@@ -1025,9 +1072,11 @@ frame at its ACK PSN again. The model checks that:
   stay in order,
 * the responder's received bits and ACK PSN, and every ACK PSN and SACK bit
   in flight, name only sent PSNs,
+* a fast retransmission sends only a frame that the responder had not
+  received when it built the ACK,
 * the work can always complete.
 
-It explores 475,972 states in about a minute and found no error. With the
+It explores 584,212 states in one to two minutes and found no error. With the
 retry limit taken out, a destination never goes DOWN, and every frame can
 still complete normally. Variants with one rule removed each fail, which
 shows that the rules above are needed (``model/variants.sh`` runs them):
@@ -1047,7 +1096,9 @@ shows that the rules above are needed (``model/variants.sh`` runs them):
 * clearing the deadline when the oldest frame retires, while a later sent
   frame is unretired, leaves a lost frame unsent forever,
 * completing answered frames when the destination goes DOWN lands RESP data
-  after its completion.
+  after its completion,
+* setting the SACK bit of a completed frame while the frame at the ACK PSN
+  still executes sends that frame again, although the responder holds it.
 
 Bounding ACK PSNs and SACK bits by the sent PSN, instead of the next PSN,
 changes nothing in the model. A responder acknowledges only frames it has
@@ -1068,8 +1119,8 @@ Writing the model settled these rules:
 The model leaves out several records per frame, the response credit, the
 key checks and NAKs, DOWN requested by software in mid-operation, the order
 of retransmissions behind new frames in TX, and all timing (RTO, PROBE, the
-timer resolution and the spacing of fast retransmissions). It needs about a
-minute on two threads with channels of two messages. With three messages
+timer resolution and the spacing of fast retransmissions). It needs one to two
+minutes with channels of two messages. With three messages
 each way it had not finished after five minutes.
 
 A second model (``model/mr_rx_pipeline.m``) follows one source's receive

@@ -153,8 +153,9 @@ module mr_lane #(
     input  wire                s_axis_rx_tlast,
     input  wire                s_axis_rx_tuser,
 
-    output wire        lane_idle,
-    output wire [31:0] cnt_inc
+    output wire            lane_idle,
+    output wire [    63:0] cnt_inc,
+    output wire [6*13-1:0] cnt_bytes
 );
   `include "mr_defs.vh"
 
@@ -442,6 +443,11 @@ module mr_lane #(
   wire              throttle;
   wire              rx_idle;
   wire [      31:0] rx_cnt_inc;
+  wire              rx_cnt_req;
+  wire              rx_cnt_resp;
+  wire              rx_cnt_ack;
+  wire              rx_cnt_throttle;
+  wire [      12:0] rx_cnt_bytes;
 
   mr_rx_parser #(
       .DATA_W(DATA_W),
@@ -508,7 +514,12 @@ module mr_lane #(
       .m_resp_body_last(rxp_body_last),
       .throttle(throttle),
       .rx_idle(rx_idle),
-      .cnt_inc(rx_cnt_inc)
+      .cnt_inc(rx_cnt_inc),
+      .cnt_rx_req(rx_cnt_req),
+      .cnt_rx_resp(rx_cnt_resp),
+      .cnt_rx_ack(rx_cnt_ack),
+      .cnt_rx_throttle(rx_cnt_throttle),
+      .cnt_rx_bytes(rx_cnt_bytes)
   );
 
   // Receive window
@@ -552,35 +563,36 @@ module mr_lane #(
   );
 
   // Responder
-  wire              desc_valid;
-  wire              desc_ready;
-  wire [       7:0] desc_src;
-  wire              desc_dup;
-  wire [       3:0] desc_opcode;
-  wire [SLOT_W-1:0] desc_slot;
-  wire [      15:0] desc_aseq;
-  wire [      63:0] desc_raddr;
-  wire [      12:0] desc_length;
-  wire [      15:0] desc_rkey;
-  wire              job_valid;
-  wire              job_ready;
-  wire [       7:0] job_peer;
-  wire [      23:0] job_psn;
-  wire [       6:0] job_records;
-  wire              job_dup;
-  wire              responder_idle;
-  wire              responder_dup_no_space;
-  wire              responder_mem_error;
-  wire              atom_valid;
-  wire              atom_ready;
-  wire [       4:0] atom_tag;
-  wire [       7:0] atom_src;
-  wire              atom_cas;
-  wire [      15:0] atom_aseq;
-  wire [      63:0] atom_raddr;
-  wire [      63:0] atom_operand_a;
-  wire [      63:0] atom_operand_b;
-  wire [      31:0] atom_frame_busy;
+  wire                 desc_valid;
+  wire                 desc_ready;
+  wire [          7:0] desc_src;
+  wire                 desc_dup;
+  wire [          3:0] desc_opcode;
+  wire [   SLOT_W-1:0] desc_slot;
+  wire [         15:0] desc_aseq;
+  wire [         63:0] desc_raddr;
+  wire [         12:0] desc_length;
+  wire [         15:0] desc_rkey;
+  wire                 job_valid;
+  wire                 job_ready;
+  wire [          7:0] job_peer;
+  wire [         23:0] job_psn;
+  wire [          6:0] job_records;
+  wire                 job_dup;
+  wire [NUM_PEERS-1:0] peer_req_busy;
+  wire                 responder_idle;
+  wire                 responder_dup_no_space;
+  wire                 responder_mem_error;
+  wire                 atom_valid;
+  wire                 atom_ready;
+  wire [          4:0] atom_tag;
+  wire [          7:0] atom_src;
+  wire                 atom_cas;
+  wire [         15:0] atom_aseq;
+  wire [         63:0] atom_raddr;
+  wire [         63:0] atom_operand_a;
+  wire [         63:0] atom_operand_b;
+  wire [         31:0] atom_frame_busy;
 
   mr_responder #(
       .DATA_W(DATA_W),
@@ -645,6 +657,7 @@ module mr_lane #(
       .m_atom_operand_a(atom_operand_a),
       .m_atom_operand_b(atom_operand_b),
       .atom_frame_busy(atom_frame_busy),
+      .peer_req_busy(peer_req_busy),
       .responder_idle(responder_idle),
       .cnt_dup_no_space(responder_dup_no_space),
       .cnt_mem_error(responder_mem_error)
@@ -794,6 +807,10 @@ module mr_lane #(
   wire                 rel_stray_resp;
   wire                 rel_retransmit;
   wire                 rel_timeout;
+  wire                 rel_ack_unsent;
+  wire                 rel_ack_retired;
+  wire                 rel_retx_timeout;
+  wire                 rel_retx_sack;
 
   mr_reliability #(
       .NUM_PEERS(NUM_PEERS),
@@ -876,7 +893,11 @@ module mr_lane #(
       .cnt_dup_resp(rel_dup_resp),
       .cnt_stray_resp(rel_stray_resp),
       .cnt_retransmit(rel_retransmit),
-      .cnt_timeout(rel_timeout)
+      .cnt_timeout(rel_timeout),
+      .cnt_ack_unsent(rel_ack_unsent),
+      .cnt_ack_retired(rel_ack_retired),
+      .cnt_retx_timeout(rel_retx_timeout),
+      .cnt_retx_sack(rel_retx_sack)
   );
 
   // Landing of RESP data
@@ -933,6 +954,8 @@ module mr_lane #(
   wire tx_cnt_req;
   wire tx_cnt_resp;
   wire tx_cnt_ack;
+  wire tx_cnt_throttle;
+  wire [12:0] tx_cnt_bytes;
 
   mr_tx_arb #(
       .DATA_W(DATA_W),
@@ -990,7 +1013,9 @@ module mr_lane #(
       .tx_idle(tx_idle),
       .cnt_tx_req(tx_cnt_req),
       .cnt_tx_resp(tx_cnt_resp),
-      .cnt_tx_ack(tx_cnt_ack)
+      .cnt_tx_ack(tx_cnt_ack),
+      .cnt_tx_throttle(tx_cnt_throttle),
+      .cnt_tx_bytes(tx_cnt_bytes)
   );
 
   // Memory master
@@ -1061,14 +1086,14 @@ module mr_lane #(
   );
 
   // Busy peers and idle
-  assign peer_busy = peer_tx_busy | src_busy | peer_resp_busy | peer_answered_busy;
+  assign peer_busy = peer_tx_busy | src_busy | peer_req_busy | peer_resp_busy | peer_answered_busy;
   assign lane_idle = packer_idle && rx_idle && responder_idle && atomic_idle && resp_idle && rel_idle &&
       land_idle && tx_idle && port_idle;
 
   // Counters of this lane
-  reg [31:0] cnt_lane;
+  reg [63:0] cnt_lane;
   always @(*) begin
-    cnt_lane = rx_cnt_inc;
+    cnt_lane = {32'd0, rx_cnt_inc};
     cnt_lane[MR_CNT_RX_BAD_ACK] = rx_cnt_inc[MR_CNT_RX_BAD_ACK] | rel_bad_ack;
     cnt_lane[MR_CNT_RX_DUP_RESP] = rx_cnt_inc[MR_CNT_RX_DUP_RESP] | rel_dup_resp;
     cnt_lane[MR_CNT_RX_STRAY_RESP] = rx_cnt_inc[MR_CNT_RX_STRAY_RESP] | rel_stray_resp;
@@ -1081,7 +1106,26 @@ module mr_lane #(
     cnt_lane[MR_CNT_TIMEOUTS] = rel_timeout;
     cnt_lane[MR_CNT_MEM_ERRORS] = packer_mem_error | responder_mem_error | atomic_mem_error |
         resp_mem_error | land_mem_error;
+    cnt_lane[MR_CNT_RX_ACK_UNSENT] = rel_ack_unsent;
+    cnt_lane[MR_CNT_RX_ACK_RETIRED] = rel_ack_retired;
+    cnt_lane[MR_CNT_RETX_TIMEOUT] = rel_retx_timeout;
+    cnt_lane[MR_CNT_RETX_SACK] = rel_retx_sack;
+    cnt_lane[MR_CNT_TX_THROTTLE] = tx_cnt_throttle;
+    cnt_lane[MR_CNT_RX_THROTTLE] = rx_cnt_throttle;
+    cnt_lane[MR_CNT_RX_REQ] = rx_cnt_req;
+    cnt_lane[MR_CNT_RX_RESP] = rx_cnt_resp;
+    cnt_lane[MR_CNT_RX_ACK] = rx_cnt_ack;
   end
   assign cnt_inc = cnt_lane;
+
+  // Route frame bytes to the byte counter of their type
+  assign cnt_bytes = {
+    rx_cnt_ack ? rx_cnt_bytes : 13'd0,
+    rx_cnt_resp ? rx_cnt_bytes : 13'd0,
+    rx_cnt_req ? rx_cnt_bytes : 13'd0,
+    tx_cnt_ack ? tx_cnt_bytes : 13'd0,
+    tx_cnt_resp ? tx_cnt_bytes : 13'd0,
+    tx_cnt_req ? tx_cnt_bytes : 13'd0
+  };
 
 endmodule

@@ -66,6 +66,7 @@ package mr_tb_pkg;
   localparam int ST_BAD_DEST = 'h06;
   localparam int ST_DEST_NOT_UP = 'h07;
   localparam int ST_OVER_MTU = 'h08;
+  localparam int ST_BAD_LKEY = 'h09;
   localparam int ST_PEER_DOWN = 'h10;
   localparam int ST_RETRY_EXCEEDED = 'h11;
 
@@ -111,6 +112,22 @@ package mr_tb_pkg;
   localparam int CNT_CQ_FULL_STALLS = 28;
   localparam int CNT_MEM_ERRORS = 29;
   localparam int NUM_COUNTERS = 30;
+  localparam int CNT_RX_ACK_UNSENT = 30;
+  localparam int CNT_RX_ACK_RETIRED = 31;
+  localparam int CNT_RETX_TIMEOUT = 41;
+  localparam int CNT_RETX_SACK = 42;
+  localparam int CNT_RETRY_LIMIT = 43;
+  localparam int CNT_TX_THROTTLE = 45;
+  localparam int CNT_RX_THROTTLE = 46;
+  localparam int CNT_RX_REQ = 47;
+  localparam int CNT_RX_RESP = 48;
+  localparam int CNT_RX_ACK = 49;
+  localparam int CNT_TX_REQ_BYTES = 50;
+  localparam int CNT_RX_REQ_BYTES = 56;
+  localparam int NUM_COUNTER_INDEXES = 62;
+  localparam int FRAME_COUNTERS[22] = '{
+      30, 31, 41, 42, 43, 45, 46, 47, 48, 49, 50, 51, 52, 53, 54, 55, 56, 57, 58, 59, 60, 61
+  };
 
   // Bench address map, the same in every node
   localparam longint unsigned SQ_BASE = 64'h0000_0000_0010_0000;
@@ -118,6 +135,16 @@ package mr_tb_pkg;
   localparam longint unsigned LOCAL_BASE = 64'h0000_0042_0000_0000;
   localparam longint unsigned TARGET_BASE = 64'h0000_0043_0000_0000;
   localparam longint unsigned TARGET_STRIDE = 64'h0000_0000_0100_0000;
+
+  // Key window 0 covers every engine's local buffers, and WQEs carry its key by default
+  localparam int NUM_KEYS = 16;
+  localparam int LOCAL_KEY = 16'h0020;
+  localparam longint unsigned LOCAL_WINDOW_BYTES = 64'h8000_0000;
+  localparam int ACC_LOCAL_READ = 'h01;
+  localparam int ACC_LOCAL_WRITE = 'h02;
+  localparam int ACC_REMOTE_READ = 'h04;
+  localparam int ACC_REMOTE_WRITE = 'h08;
+  localparam int ACC_REMOTE_ATOMIC = 'h10;
 
   typedef byte unsigned byte_list_t[$];
 
@@ -221,6 +248,7 @@ package mr_tb_pkg;
   class frame;
     byte unsigned b[];
     int src_node;
+    bit bad_fcs;
     longint unsigned t_first;
     longint unsigned t_last;
 
@@ -228,6 +256,7 @@ package mr_tb_pkg;
       copy = new();
       copy.b = b;
       copy.src_node = src_node;
+      copy.bad_fcs = bad_fcs;
       copy.t_first = t_first;
       copy.t_last = t_last;
     endfunction
@@ -345,7 +374,7 @@ package mr_tb_pkg;
       this.node = node;
       blocks = 1;
       rkey = 16'h0010;
-      lkey = 16'h0020;
+      lkey = LOCAL_KEY;
     endfunction
 
     function string describe();
@@ -427,12 +456,35 @@ package mr_tb_pkg;
     if (w.opcode == OP_PUT || w.opcode == OP_GET) begin
       if (w.length < 1 || w.length > 4096 || (w.inline_data && w.length > 96)) return ST_BAD_LENGTH;
     end else if (w.length != 8) return ST_BAD_LENGTH;
+    if (65'(w.raddr) + 65'(w.length) > 65'h1_0000_0000_0000_0000) return ST_BAD_LENGTH;
     if ((w.opcode == OP_FADD || w.opcode == OP_CAS) && w.raddr[2:0] != 0) return ST_BAD_ALIGN;
     if (w.dest >= NUM_PEERS) return ST_BAD_DEST;
     if (!dest_up) return ST_DEST_NOT_UP;
     if (((w.opcode == OP_PUT || w.opcode == OP_GET) ? round16(w.length) : 16) > mtu)
       return ST_OVER_MTU;
     return ST_OK;
+  endfunction
+
+  // One window of the key table as software wrote it
+  typedef struct {
+    bit valid;
+    int tag;
+    int rights;
+    bit [63:0] base;
+    bit [31:0] length;
+  } key_window_t;
+
+  // Check 10: the local key of a PUT from memory or a GET, on sums that cannot wrap
+  function automatic int lkey_status(wqe w, key_window_t keys[NUM_KEYS]);
+    int window = w.lkey & 'hF;
+    key_window_t k = keys[window];
+    int right = (w.opcode == OP_PUT) ? ACC_LOCAL_READ : ACC_LOCAL_WRITE;
+    bit [64:0] access_end = 65'(w.laddr) + 65'(w.length);
+    bit [64:0] window_end = 65'(k.base) + 65'(k.length);
+    if (!(w.opcode == OP_GET || (w.opcode == OP_PUT && !w.inline_data))) return ST_OK;
+    if (!k.valid || k.tag != ((w.lkey >> 4) & 'hFFF) || (k.rights & right) == 0) return ST_BAD_LKEY;
+    if (w.laddr < k.base || window_end > 65'h1_0000_0000_0000_0000) return ST_BAD_LKEY;
+    return (access_end <= window_end) ? ST_OK : ST_BAD_LKEY;
   endfunction
 
   //--------------------------------------------------------------------------
@@ -694,6 +746,11 @@ package mr_tb_pkg;
     fault_switch faults = new();
     bit reanswers[MAX_NODES][NUM_PEERS];
 
+    // Frames a test puts on an RX port, and the MACs of peers that no engine plays
+    int injected[MAX_NODES];
+    bit [47:0] sink_macs[$];
+    frame sunk[$];
+
     // Pairs whose REQ frames may leave again with their PSN, and the copies seen
     bit resend_allowed[MAX_NODES][NUM_PEERS];
     int resent[MAX_NODES][NUM_PEERS];
@@ -732,6 +789,12 @@ package mr_tb_pkg;
 
     // Statistics
     int tx_frames[MAX_NODES][4];
+    longint unsigned tx_bytes[MAX_NODES][4];
+    int tx_throttled[MAX_NODES];
+    int rx_typed[MAX_NODES][4];
+    longint unsigned rx_bytes[MAX_NODES][4];
+    int rx_throttled[MAX_NODES];
+    int peer_downs[MAX_NODES];
     int tx_records[MAX_NODES];
     int rx_delivered[MAX_NODES];
     longint unsigned wire_bytes[MAX_NODES];
@@ -801,6 +864,17 @@ package mr_tb_pkg;
       return -1;
     endfunction
 
+    // Queue a frame for an RX port behind the switch frames already waiting there
+    function void inject(int node, frame f);
+      rx_queue[node].push_back(f);
+      injected[node]++;
+    endfunction
+
+    function bit is_sink(bit [47:0] mac);
+      foreach (sink_macs[i]) if (sink_macs[i] == mac) return 1;
+      return 0;
+    endfunction
+
     // A WQE posted that will be carried in a REQ frame
     function void expect_request(wqe w);
       expected_records[w.node][w.dest].push_back(w);
@@ -818,6 +892,7 @@ package mr_tb_pkg;
     // Software put a peer DOWN: its unanswered requests no longer hold a fence
     function void peer_down(int node, int dest);
       lenient[node][dest] = 1;
+      peer_downs[node]++;
       foreach (outstanding[node][dest][i])
       if (!outstanding[node][dest][i].answered)
         foreach (outstanding[node][dest][i].records[k])
@@ -895,6 +970,10 @@ package mr_tb_pkg;
       last_tx_cycle[node] = f.t_last;
       if (f.b.size() < 64) return;
       dst = node_of_mac({f.b[0], f.b[1], f.b[2], f.b[3], f.b[4], f.b[5]});
+      if (dst < 0 && is_sink({f.b[0], f.b[1], f.b[2], f.b[3], f.b[4], f.b[5]})) begin
+        sunk.push_back(f);
+        return;
+      end
       check(dst >= 0, $sformatf("node %0d frame to a known MAC", node));
       if (dst < 0) return;
       if (capture_mask[node] & (1 << f.frame_type())) begin
@@ -961,7 +1040,11 @@ package mr_tb_pkg;
 
       ftype = f.frame_type();
       dst   = f.b[45];
-      if (ftype >= 1 && ftype <= 3) tx_frames[node][ftype]++;
+      if (ftype >= 1 && ftype <= 3) begin
+        tx_frames[node][ftype]++;
+        tx_bytes[node][ftype] += length;
+        if (f.b[43] & 1) tx_throttled[node]++;
+      end
 
       // Ethernet and IPv4
       check(dst < NUM_PEERS, {tag, ": destination node below peers"});

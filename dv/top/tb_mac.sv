@@ -97,7 +97,13 @@ module tb_mac #(
       if (rx_tvalid && rx_tready && !rst) begin
         rx_offset += 64;
         if (rx_offset >= rx_frame.b.size()) begin
+          automatic int rx_type = rx_frame.frame_type();
           net.rx_delivered[NODE]++;
+          if (rx_frame.b.size() >= 64 && rx_type >= FT_REQ && rx_type <= FT_ACK) begin
+            net.rx_typed[NODE][rx_type]++;
+            net.rx_bytes[NODE][rx_type] += rx_frame.b.size();
+            if (rx_frame.b[43] & 1) net.rx_throttled[NODE]++;
+          end
           rx_frame = null;
         end
         advance = 1;
@@ -116,7 +122,7 @@ module tb_mac #(
           rx_tdata[i*8+:8] <= (i < count) ? rx_frame.b[rx_offset+i] : 8'h00;
           rx_tkeep  <= (count == 64) ? {64{1'b1}} : ((64'd1 << count) - 1);
           rx_tlast  <= (rx_offset + count >= rx_frame.b.size());
-          rx_tuser  <= 0;
+          rx_tuser  <= rx_frame.bad_fcs && (rx_offset + count >= rx_frame.b.size());
           rx_tvalid <= 1;
         end
       end
