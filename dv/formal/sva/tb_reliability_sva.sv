@@ -88,6 +88,10 @@ module tb_reliability_sva;
   logic                  cnt_stray_resp;
   logic                  cnt_retransmit;
   logic                  cnt_timeout;
+  logic                  cnt_ack_unsent;
+  logic                  cnt_ack_retired;
+  logic                  cnt_retx_timeout;
+  logic                  cnt_retx_sack;
 
   mr_reliability #(
       .NUM_PEERS(NUM_PEERS),
