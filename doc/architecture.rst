@@ -424,9 +424,11 @@ marks the peer, so that the down scan retires its open frames with
 RETRY_EXCEEDED. Below the limit it rearms the deadline and queues a read of
 the base frame. The read sends the frame again only when it is still open
 and below the sent PSN, and only then does the retry count rise. Every base
-advance clears the count. The expiry of a probe skips the pulse and the
-limit, rearms with ``cfg_rto`` and queues the read without the timeout
-flag, so the retry count stays.
+advance clears the count. The expiry of a probe pulses ``cnt_timeout`` but
+skips the limit, rearms with ``cfg_rto`` and queues its read with a probe
+flag. The flag of each read in flight waits in a four-entry FIFO until the
+read's result returns, and a result with the flag leaves the retry count
+alone.
 
 An ACK that passes the range check with SACK bits left after the mask
 starts a fast round unless its peer is blocked. The round marks the frame at

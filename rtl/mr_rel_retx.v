@@ -86,7 +86,8 @@ module mr_rel_retx #(
   localparam integer Q_PSN = Q_PEER + PEER_W;
   localparam integer Q_MASK = Q_PSN + 24;
   localparam integer Q_TIMEOUT = Q_MASK + 65;
-  localparam integer Q_W = Q_TIMEOUT + 1;
+  localparam integer Q_PROBE = Q_TIMEOUT + 1;
+  localparam integer Q_W = Q_PROBE + 1;
   localparam integer Q_ADDR_W = 2;
   localparam integer Q_DEPTH = 1 << Q_ADDR_W;
 
@@ -181,7 +182,7 @@ module mr_rel_retx #(
       exceeded_reg <= {NUM_PEERS{1'b0}};
     end else begin
       hw_down_valid_reg <= exp_down;
-      timeout_reg <= exp_take && !exp_take_probe;
+      timeout_reg <= exp_take;
       exceeded_reg <= (exceeded_reg | (exp_down ? (one_peer << exp_peer_reg) :
           {NUM_PEERS{1'b0}})) & ~open_mask;
     end
@@ -212,7 +213,8 @@ module mr_rel_retx #(
   assign adv_look_peer = adv_peer_reg;
 
   // Retry counts
-  wire retry_inc = res_valid && res_send && res_timeout;
+  wire res_probe;
+  wire retry_inc = res_valid && res_send && res_timeout && !res_probe;
 
   always @(posedge clk) begin
     for (p = 0; p < NUM_PEERS; p = p + 1) begin
@@ -340,7 +342,8 @@ module mr_rel_retx #(
   assign q_push_data[Q_PEER+:PEER_W] = exp_push ? exp_peer_reg : fast_peer;
   assign q_push_data[Q_PSN+:24] = exp_push ? exp_look_base_psn : fast_psn;
   assign q_push_data[Q_MASK+:65] = exp_push ? 65'd1 : fast_mask;
-  assign q_push_data[Q_TIMEOUT] = exp_push && !exp_probe_reg;
+  assign q_push_data[Q_TIMEOUT] = exp_push;
+  assign q_push_data[Q_PROBE] = exp_push && exp_probe_reg;
 
   mr_fifo #(
       .WIDTH (Q_W),
@@ -364,6 +367,7 @@ module mr_rel_retx #(
   reg  [      23:0] walk_psn_reg;
   reg  [      64:0] walk_mask_reg;
   reg               walk_timeout_reg;
+  reg               walk_probe_reg;
 
   // Keep room in the output queue for every read in flight
   reg  [       2:0] inflight_reg;
@@ -395,6 +399,7 @@ module mr_rel_retx #(
       walk_psn_reg <= q_data[Q_PSN+:24];
       walk_mask_reg <= q_data[Q_MASK+:65];
       walk_timeout_reg <= q_data[Q_TIMEOUT];
+      walk_probe_reg <= q_data[Q_PROBE];
     end else if (walk_step) begin
       walk_psn_reg  <= walk_psn_reg + 24'd1;
       walk_mask_reg <= {1'b0, walk_mask_reg[64:1]};
@@ -405,6 +410,27 @@ module mr_rel_retx #(
     if (rst) inflight_reg <= 3'd0;
     else inflight_reg <= inflight_reg + {2'd0, rd_grant} - {2'd0, res_valid};
   end
+
+  // Probe flags of the reads in flight, which return in order
+  wire probe_flag_ready;
+  wire probe_flag_valid;
+  wire [O_ADDR_W:0] probe_flag_count;
+
+  mr_fifo #(
+      .WIDTH (1),
+      .DEPTH (O_DEPTH),
+      .ADDR_W(O_ADDR_W)
+  ) u_probe_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(rd_grant),
+      .s_ready(probe_flag_ready),
+      .s_data(walk_probe_reg),
+      .m_valid(probe_flag_valid),
+      .m_ready(res_valid),
+      .m_data(res_probe),
+      .count(probe_flag_count)
+  );
 
   // Output queue
   wire [O_W-1:0] out_push_data;
@@ -477,7 +503,8 @@ module mr_rel_retx #(
   assign retx_busy = ~live_reg & {NUM_PEERS{!retx_idle}};
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, q_push_ready, out_push_ready};
+  wire unused_ok = &{1'b0, q_push_ready, out_push_ready, probe_flag_ready, probe_flag_valid,
+      probe_flag_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

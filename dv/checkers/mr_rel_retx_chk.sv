@@ -29,7 +29,10 @@ module mr_rel_retx_chk #(
     input logic [NUM_PEERS-1:0] disarm_pend_reg,
     input logic exp_valid_reg,
     input logic exp_probe_reg,
-    input logic q_push_timeout
+    input logic res_probe,
+    input logic retry_inc,
+    input logic probe_flag_ready,
+    input logic probe_flag_valid
 );
 
   // Handshakes hold until taken
@@ -73,8 +76,11 @@ module mr_rel_retx_chk #(
 
   // A probe neither raises the retry count nor takes its peer down
   a_probe_no_retry :
-  assert property (@(posedge clk) disable iff (rst) exp_valid_reg && exp_probe_reg |->
-      !q_push_timeout);
+  assert property (@(posedge clk) disable iff (rst) res_valid && res_probe |-> !retry_inc);
+  a_probe_flag_room :
+  assert property (@(posedge clk) disable iff (rst) rd_grant |-> probe_flag_ready);
+  a_probe_flag_held :
+  assert property (@(posedge clk) disable iff (rst) res_valid |-> probe_flag_valid);
   a_probe_no_down :
   assert property (@(posedge clk) disable iff (rst) exp_valid_reg && exp_probe_reg |=>
       !hw_down_valid);
@@ -111,5 +117,8 @@ bind mr_rel_retx mr_rel_retx_chk #(
     .disarm_pend_reg(disarm_pend_reg),
     .exp_valid_reg(exp_valid_reg),
     .exp_probe_reg(exp_probe_reg),
-    .q_push_timeout(q_push_data[Q_TIMEOUT])
+    .res_probe(res_probe),
+    .retry_inc(retry_inc),
+    .probe_flag_ready(probe_flag_ready),
+    .probe_flag_valid(probe_flag_valid)
 );

@@ -993,7 +993,7 @@ module tb_reliability;
   endtask
 
   // Probes: the first deadline after a send or a retirement is PROBE cycles
-  // away, and its expiry sends the oldest frame without a retry or a timeout
+  // away, and its expiry sends the oldest frame without raising the retry count
   task automatic probe_test();
     int p = 3;
     int probe = 300;
@@ -1034,7 +1034,7 @@ module tb_reliability;
     check(retx_cycle.size() == 1 && in_bounds(
           retx_cycle[0] - t_sent, probe - 8, probe + RTO_SLACK + 32
           ), "probe within PROBE to PROBE + 128 cycles of the send");
-    check(timeouts_seen == n, "a probe is not a timeout");
+    check(timeouts_seen == n + 1, "the probe expiry is counted");
 
     // A retirement sets a new probe deadline for the next oldest frame
     send_ack(p, f0 + 1, 64'd0);
@@ -1046,16 +1046,16 @@ module tb_reliability;
     check(retx_cycle.size() == 2 && in_bounds(
           retx_cycle[1] - t_advance, probe - 64, probe + RTO_SLACK + 32
           ), "probe within PROBE to PROBE + 128 cycles of the retirement");
-    check(timeouts_seen == n, "the second probe is not a timeout either");
+    check(timeouts_seen == n + 2, "the second probe expiry is counted");
 
     // One probe only: then RTO deadlines, the retry count and the limit as before
     await_hw_down(p, 3 * (rto + RTO_SLACK));
-    check(timeouts_seen == n + 2, $sformatf("%0d timeouts after the probe, 2 expected",
+    check(timeouts_seen == n + 4, $sformatf("%0d expiries with the probes, 4 expected",
                                             timeouts_seen - n));
     check(retx_log.size() == 3 && retx_log[2] == f0 + 1,
           "one timeout retransmission before the retry limit");
-    check(timeout_cycle.size() == 2 && in_bounds(
-          timeout_cycle[0] - retx_cycle[1], rto - 64, rto + RTO_SLACK
+    check(timeout_cycle.size() == 4 && in_bounds(
+          timeout_cycle[2] - retx_cycle[1], rto - 64, rto + RTO_SLACK
           ), "first timeout RTO cycles after the probe");
     settle();
     push_slots(p, f0 + 1, slots);
