@@ -1,13 +1,18 @@
 // RX delivery of committed frames
 module mr_rx_deliver #(
     parameter integer DATA_W = 512,
+    parameter integer NUM_PEERS = 32,
     parameter integer PTR_W = 9,
     parameter integer BEAT_W = 7,
     parameter integer CF_ADDR_W = 5,
-    parameter integer CF_W = 143 + BEAT_W
+    parameter integer CF_W = 151 + BEAT_W
 ) (
     input wire clk,
     input wire rst,
+
+    input wire [  NUM_PEERS-1:0] peer_up,
+    input wire [8*NUM_PEERS-1:0] peer_epoch,
+    input wire                   drop_hold,
 
     // Committed frames from the checks
     input  wire               s_commit_valid,
@@ -138,6 +143,7 @@ module mr_rx_deliver #(
   wire                cf_throttle = cf_data[CF_W-123];
   wire [         6:0] cf_records = cf_data[CF_W-124-:7];
   wire [        12:0] cf_bytes = cf_data[CF_W-131-:13];
+  wire [         7:0] cf_epoch = cf_data[BEAT_W+:8];
   wire [  BEAT_W-1:0] cf_rows = cf_data[BEAT_W-1:0];
 
   reg                 ack_done_reg;
@@ -149,18 +155,48 @@ module mr_rx_deliver #(
   wire                cls_pop;
   wire                rchk_pop;
 
-  assign m_ack_valid = cf_valid && !ack_done_reg;
-  assign m_cls_valid = cf_valid && (cf_type == TYPE_REQ) && !chk_done_reg && (cls_out_reg != RES_DEPTH_B);
-  assign m_rchk_valid = cf_valid && (cf_type == TYPE_RESP) && !chk_done_reg &&
+  // Check the source again before each step, as it may have gone DOWN and
+  // UP while the frame waited. A stale frame skips the steps not yet offered
+  // and is dropped unless its window or RESP check was asked. An offered
+  // step stays offered until taken, so that no valid falls before its ready.
+  localparam integer SRC_W = (NUM_PEERS > 1) ? $clog2(NUM_PEERS) : 1;
+
+  reg ack_wait_reg;
+  reg chk_wait_reg;
+
+  wire [SRC_W-1:0] cf_src_idx = cf_src[SRC_W-1:0];
+  wire cf_peer_up = peer_up[cf_src_idx];
+  wire cf_epoch_ok = (cf_epoch == peer_epoch[cf_src_idx*8+:8]);
+  wire cf_stale = !cf_peer_up || !cf_epoch_ok;
+  wire ack_skip = cf_stale && !ack_wait_reg;
+  wire chk_skip = cf_stale && !chk_wait_reg && !chk_done_reg;
+  wire cf_drop = (cf_type == TYPE_ACK) ? (ack_skip && !ack_done_reg) : chk_skip;
+
+  assign m_ack_valid = cf_valid && !ack_skip && !ack_done_reg;
+  assign m_cls_valid = cf_valid && !chk_skip && (cf_type == TYPE_REQ) && !chk_done_reg &&
+      (cls_out_reg != RES_DEPTH_B);
+  assign m_rchk_valid = cf_valid && !chk_skip && (cf_type == TYPE_RESP) && !chk_done_reg &&
       (rchk_out_reg != RES_DEPTH_B);
 
   wire ack_fire = m_ack_valid && m_ack_ready;
   wire cls_fire = m_cls_valid && m_cls_ready;
   wire rchk_fire = m_rchk_valid && m_rchk_ready;
-  wire ack_ok = ack_done_reg || ack_fire;
-  wire chk_ok = (cf_type == TYPE_ACK) || chk_done_reg || cls_fire || rchk_fire;
+  wire ack_ok = ack_done_reg || ack_fire || ack_skip;
+  wire chk_ok = (cf_type == TYPE_ACK) || chk_done_reg || cls_fire || rchk_fire || chk_skip;
 
-  assign cf_pop = cf_valid && ack_ok && chk_ok && pf_ready;
+  // Hold a dropped frame while the checks give a verdict, so that the
+  // counters see at most one frame outcome a cycle
+  assign cf_pop = cf_valid && ack_ok && chk_ok && pf_ready && !(cf_drop && drop_hold);
+
+  always @(posedge clk) begin
+    if (rst || cf_pop) begin
+      ack_wait_reg <= 1'b0;
+      chk_wait_reg <= 1'b0;
+    end else begin
+      ack_wait_reg <= m_ack_valid && !m_ack_ready;
+      chk_wait_reg <= (m_cls_valid && !m_cls_ready) || (m_rchk_valid && !m_rchk_ready);
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -236,8 +272,10 @@ module mr_rx_deliver #(
       .count(rchk_res_count)
   );
 
-  // Queue frames waiting for their result
+  // Queue frames waiting for their result, a stale frame as an ACK to skip
   localparam integer PF_W = 2 + 8 + 24 + 7 + 13 + BEAT_W;
+
+  wire [        1:0] pf_push_type = cf_drop ? TYPE_ACK : cf_type;
 
   wire               pf_valid;
   wire               pf_pop;
@@ -253,7 +291,7 @@ module mr_rx_deliver #(
       .rst(rst),
       .s_valid(cf_pop),
       .s_ready(pf_ready),
-      .s_data({cf_type, cf_src, cf_psn, cf_records, cf_bytes, cf_rows}),
+      .s_data({pf_push_type, cf_src, cf_psn, cf_records, cf_bytes, cf_rows}),
       .m_valid(pf_valid),
       .m_ready(pf_pop),
       .m_data(pf_data),
@@ -422,13 +460,24 @@ module mr_rx_deliver #(
   end
 
 
-  assign cnt_inc = cls_cnt;
+  // Count stale frames
+  reg [31:0] stale_cnt;
+
+  always @* begin
+    stale_cnt = 32'd0;
+    if (cf_pop && cf_drop) begin
+      if (!cf_peer_up) stale_cnt[MR_CNT_RX_PEER_DOWN] = 1'b1;
+      else stale_cnt[MR_CNT_RX_BAD_EPOCH] = 1'b1;
+    end
+  end
+
+  assign cnt_inc = cls_cnt | stale_cnt;
   assign commit_count = cf_count;
   assign idle = !cf_valid && !pf_valid && !out_valid_reg && reader_idle && !rd_issued_reg &&
       !rd_pending_reg && !bf_valid;
 
   // Mark FIFO status unused
-  wire unused_bits = ^{cls_res_ready, rchk_res_ready, cls_res_count, rchk_res_count, pf_count,
-      bf_ready, cf_ready};
+  wire unused_bits = ^{cf_src[7:SRC_W], cls_res_ready, rchk_res_ready, cls_res_count,
+      rchk_res_count, pf_count, bf_ready, cf_ready};
 
 endmodule
