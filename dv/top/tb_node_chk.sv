@@ -200,6 +200,8 @@ module tb_node_chk #(
                                    (write_addr - REG_PEERS) >> 4));
         if (write_addr == REG_RTO && write_data[23:0] < RTO_RESET)
           net.note_fault($sformatf("node %0d RTO set to %0d", NODE, write_data[23:0]));
+        if (write_addr == REG_PROBE && write_data[23:0] != 0)
+          net.note_fault($sformatf("node %0d PROBE set to %0d", NODE, write_data[23:0]));
         write_addr_seen = 0;
         write_data_seen = 0;
       end
