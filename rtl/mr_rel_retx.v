@@ -8,6 +8,7 @@ module mr_rel_retx #(
     input wire rst,
 
     input wire [23:0] cfg_rto,
+    input wire [23:0] cfg_probe,
     input wire [ 3:0] cfg_retry_limit,
 
     input wire              peer_open_valid,
@@ -31,6 +32,7 @@ module mr_rel_retx #(
     // Deadline wheel
     output wire              arm_valid,
     output wire [PEER_W-1:0] arm_peer,
+    output wire [      23:0] arm_time,
     output wire              disarm_valid,
     output wire [PEER_W-1:0] disarm_peer,
     input  wire              s_exp_valid,
@@ -84,7 +86,8 @@ module mr_rel_retx #(
   localparam integer Q_PSN = Q_PEER + PEER_W;
   localparam integer Q_MASK = Q_PSN + 24;
   localparam integer Q_TIMEOUT = Q_MASK + 65;
-  localparam integer Q_W = Q_TIMEOUT + 1;
+  localparam integer Q_PROBE = Q_TIMEOUT + 1;
+  localparam integer Q_W = Q_PROBE + 1;
   localparam integer Q_ADDR_W = 2;
   localparam integer Q_DEPTH = 1 << Q_ADDR_W;
 
@@ -128,6 +131,7 @@ module mr_rel_retx #(
   // Expiry stage
   reg               exp_valid_reg;
   reg  [PEER_W-1:0] exp_peer_reg;
+  reg               exp_probe_reg;
   reg  [       3:0] retry_count                              [0:NUM_PEERS-1];
 
   wire              q_push_ready;
@@ -138,9 +142,18 @@ module mr_rel_retx #(
   assign s_exp_ready = !exp_valid_reg && (q_count < Q_DEPTH[Q_ADDR_W:0] - 1'b1);
   wire exp_take = s_exp_valid && s_exp_ready;
 
+  // Peers whose deadline in the wheel is a probe
+  reg [NUM_PEERS-1:0] probe_armed_reg;
+  wire exp_take_probe = probe_armed_reg[s_exp_peer];
+
   always @(posedge clk) begin
     if (rst) exp_valid_reg <= 1'b0;
     else exp_valid_reg <= exp_take;
+  end
+
+  always @(posedge clk) begin
+    if (rst) exp_probe_reg <= 1'b0;
+    else if (exp_take) exp_probe_reg <= exp_take_probe;
   end
 
   always @(posedge clk) begin
@@ -150,7 +163,8 @@ module mr_rel_retx #(
   assign exp_look_peer = exp_peer_reg;
   wire exp_live = exp_valid_reg && live_reg[exp_peer_reg] && !open_mask[exp_peer_reg] &&
       !down_mask[exp_peer_reg];
-  wire exp_at_limit = (retry_count[exp_peer_reg] == cfg_retry_limit);
+  // A probe sends the oldest frame whatever its retry count
+  wire exp_at_limit = (retry_count[exp_peer_reg] == cfg_retry_limit) && !exp_probe_reg;
   wire exp_down = exp_live && exp_at_limit;
   wire exp_rearm = exp_live && !exp_at_limit;
   wire exp_push = exp_rearm && exp_look_any_sent;
@@ -199,7 +213,8 @@ module mr_rel_retx #(
   assign adv_look_peer = adv_peer_reg;
 
   // Retry counts
-  wire retry_inc = res_valid && res_send && res_timeout;
+  wire res_probe;
+  wire retry_inc = res_valid && res_send && res_timeout && !res_probe;
 
   always @(posedge clk) begin
     for (p = 0; p < NUM_PEERS; p = p + 1) begin
@@ -244,6 +259,30 @@ module mr_rel_retx #(
       disarm_pend_reg <= ((disarm_pend_reg & ~disarm_served) | disarm_set) & ~arm_set;
     end
   end
+
+  // Probe deadlines
+  // The first deadline after a send or a retirement is PROBE cycles away when
+  // PROBE is set and below RTO. Deadlines after an expiry are RTO away.
+  reg probe_on_reg;
+  reg [NUM_PEERS-1:0] probe_pend_reg;
+
+  wire [NUM_PEERS-1:0] probe_set = (sent_arm | adv_arm) & {NUM_PEERS{probe_on_reg}};
+  wire arm_probe = ((arm_served & probe_pend_reg) != {NUM_PEERS{1'b0}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      probe_on_reg <= 1'b0;
+      probe_pend_reg <= {NUM_PEERS{1'b0}};
+      probe_armed_reg <= {NUM_PEERS{1'b0}};
+    end else begin
+      probe_on_reg <= (cfg_probe != 24'd0) && (cfg_probe < cfg_rto);
+      probe_pend_reg <= (probe_pend_reg & ~arm_set) | (arm_set & probe_set);
+      probe_armed_reg <= ((probe_armed_reg & ~arm_served) |
+          (arm_probe ? arm_served : {NUM_PEERS{1'b0}})) & ~kill_mask;
+    end
+  end
+
+  assign arm_time = arm_probe ? cfg_probe : cfg_rto;
 
   // Fast retransmission rate
   // A round blocks its peer. A sweep visits one peer a cycle and unblocks it
@@ -304,6 +343,7 @@ module mr_rel_retx #(
   assign q_push_data[Q_PSN+:24] = exp_push ? exp_look_base_psn : fast_psn;
   assign q_push_data[Q_MASK+:65] = exp_push ? 65'd1 : fast_mask;
   assign q_push_data[Q_TIMEOUT] = exp_push;
+  assign q_push_data[Q_PROBE] = exp_push && exp_probe_reg;
 
   mr_fifo #(
       .WIDTH (Q_W),
@@ -327,6 +367,7 @@ module mr_rel_retx #(
   reg  [      23:0] walk_psn_reg;
   reg  [      64:0] walk_mask_reg;
   reg               walk_timeout_reg;
+  reg               walk_probe_reg;
 
   // Keep room in the output queue for every read in flight
   reg  [       2:0] inflight_reg;
@@ -358,6 +399,7 @@ module mr_rel_retx #(
       walk_psn_reg <= q_data[Q_PSN+:24];
       walk_mask_reg <= q_data[Q_MASK+:65];
       walk_timeout_reg <= q_data[Q_TIMEOUT];
+      walk_probe_reg <= q_data[Q_PROBE];
     end else if (walk_step) begin
       walk_psn_reg  <= walk_psn_reg + 24'd1;
       walk_mask_reg <= {1'b0, walk_mask_reg[64:1]};
@@ -368,6 +410,27 @@ module mr_rel_retx #(
     if (rst) inflight_reg <= 3'd0;
     else inflight_reg <= inflight_reg + {2'd0, rd_grant} - {2'd0, res_valid};
   end
+
+  // Probe flags of the reads in flight, which return in order
+  wire probe_flag_ready;
+  wire probe_flag_valid;
+  wire [O_ADDR_W:0] probe_flag_count;
+
+  mr_fifo #(
+      .WIDTH (1),
+      .DEPTH (O_DEPTH),
+      .ADDR_W(O_ADDR_W)
+  ) u_probe_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(rd_grant),
+      .s_ready(probe_flag_ready),
+      .s_data(walk_probe_reg),
+      .m_valid(probe_flag_valid),
+      .m_ready(res_valid),
+      .m_data(res_probe),
+      .count(probe_flag_count)
+  );
 
   // Output queue
   wire [O_W-1:0] out_push_data;
@@ -440,7 +503,8 @@ module mr_rel_retx #(
   assign retx_busy = ~live_reg & {NUM_PEERS{!retx_idle}};
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, q_push_ready, out_push_ready};
+  wire unused_ok = &{1'b0, q_push_ready, out_push_ready, probe_flag_ready, probe_flag_valid,
+      probe_flag_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
