@@ -715,6 +715,9 @@ retransmission. RESP frames are built in a buffer of their own.
 Refused requests
 ~~~~~~~~~~~~~~~~
 
+NAKs are not built in this release (see Protection), so the rule below
+describes the next one.
+
 A NAK from a destination that is UP, whose PSN is an unretired sent frame,
 ends the session with that destination. Its ACK PSN and SACK bitmap act
 first, as in any ACK. Then the record at the NAK record index of the refused
