@@ -715,8 +715,8 @@ retransmission. RESP frames are built in a buffer of their own.
 Refused requests
 ~~~~~~~~~~~~~~~~
 
-NAKs are not built in this release (see Protection), so the rule below
-describes the next one.
+NAKs are not built in this release (see Protection), so no destination is
+taken DOWN by a NAK yet.
 
 A NAK from a destination that is UP, whose PSN is an unretired sent frame,
 ends the session with that destination. Its ACK PSN and SACK bitmap act
