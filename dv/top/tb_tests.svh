@@ -900,6 +900,8 @@ task automatic test_reenable_during_write();
   while (!(memories[1].last_write.exists(target_base(0) >> 6))) @(posedge clk);
   $display("[%0t] reenable_during_write: write started, DOWN and UP at node 1", $time);
   hosts[1].write_peer(0, PEER_DOWN, 1);
+  // Node 1 may send epoch 2 as soon as its pending UP takes effect, before its poll sees it
+  net.epoch_opening[1][0] = 2;
   hosts[1].write_reg(REG_PEERS + 16 * 0, PEER_UP | (2 << 8));
   for (int i = 0; i < 4; i++) begin
     hosts[1].cycles(300);
@@ -914,6 +916,7 @@ task automatic test_reenable_during_write();
   hosts[0].wait_peer(1, PEER_UP, 2);
   mem_hold_b[1] = 0;
   hosts[1].wait_peer(0, PEER_UP, 2);
+  net.epoch_opening[1][0] = -1;
   hosts[1].cycles(500);
   begin
     int wrong = 0;
