@@ -984,5 +984,6 @@ endtask
 
 // One frame in a hundred lost each way, recovered by retransmission
 task automatic test_fault_drop();
-  fault_rounds("fault_drop", 10, 0, 0, 0, 1, 400, 100000);
+  // Drop 3% so that a round of about 300 frames always loses some
+  fault_rounds("fault_drop", 30, 0, 0, 0, 1, 400, 100000);
 endtask
