@@ -49,6 +49,7 @@ REJECT_BASE = 0x0000_0045_0000_0000
 REJECT_STRIDE = 0x2000
 REMOTE_BASE = 0x0000_0043_0000_0000
 REMOTE_FIRST_WINDOW = 12
+REMOTE_LEAD = 0x1000
 REMOTE_TAG = 0x001
 ACK_OFFSET_BAD = 256
 
@@ -117,7 +118,7 @@ def pattern(seed, length):
 
 
 def remote_key(raddr):
-    return (REMOTE_TAG << 4) | (REMOTE_FIRST_WINDOW + ((raddr - REMOTE_BASE) >> 32))
+    return (REMOTE_TAG << 4) | (REMOTE_FIRST_WINDOW + ((raddr + REMOTE_LEAD - REMOTE_BASE) >> 32))
 
 
 def record(opcode, length, raddr, data=None, data_bytes=None):

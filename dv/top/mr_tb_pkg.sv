@@ -149,20 +149,23 @@ package mr_tb_pkg;
 
   // Key windows 12 to 14 give every engine's peers remote rights over the regions they write and
   // read (targets, atomic words and lock words), one window per 2^32 bytes from TARGET_BASE.
-  // A WQE carries the key of the window over its RADDR unless a test chooses one.
+  // A WQE carries the key of the window over its RADDR unless a test chooses one. Each window
+  // starts REMOTE_LEAD bytes below its region, because tests write runs that end in the first
+  // bytes of a region, and one record must fall in one window.
   localparam int REMOTE_FIRST_WINDOW = 12;
   localparam int REMOTE_WINDOWS = 3;
   localparam int REMOTE_TAG = 'h001;
+  localparam longint unsigned REMOTE_LEAD = 64'h1000;
   localparam longint unsigned REMOTE_WINDOW_BYTES = 64'h8000_0000;
   localparam int REMOTE_RIGHTS = ACC_REMOTE_READ | ACC_REMOTE_WRITE | ACC_REMOTE_ATOMIC;
 
   function automatic longint unsigned remote_window_base(int region);
-    return TARGET_BASE + (longint'(region) << 32);
+    return TARGET_BASE + (longint'(region) << 32) - REMOTE_LEAD;
   endfunction
 
   function automatic int remote_key(longint unsigned raddr);
-    longint unsigned region = (raddr - TARGET_BASE) >> 32;
-    if (raddr < TARGET_BASE || region >= REMOTE_WINDOWS) region = 0;
+    longint unsigned region = (raddr + REMOTE_LEAD - TARGET_BASE) >> 32;
+    if (raddr + REMOTE_LEAD < TARGET_BASE || region >= REMOTE_WINDOWS) region = 0;
     return (REMOTE_TAG << 4) | (REMOTE_FIRST_WINDOW + int'(region));
   endfunction
 
