@@ -61,6 +61,8 @@ module tb_tx_arb_sva;
   logic                   cnt_tx_req;
   logic                   cnt_tx_resp;
   logic                   cnt_tx_ack;
+  logic                   cnt_tx_throttle;
+  logic [           12:0] cnt_tx_bytes;
 
   mr_tx_arb #(
       .DATA_W(DATA_W),
