@@ -29,8 +29,8 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # A register file has its signal pins, about 270 on the 128-row one, on M4
 # along one long edge, so every escape runs through the channel beside it.
-# The halo is 10 um across the rows and 2 um along them to give that channel
-# room.
+# The halo is 10 um in x, along the rows, beside that edge, and 2 um in y, to
+# give the channel room.
 export MACRO_PLACE_HALO = 10 2
 
 # Time the slow and fast corners

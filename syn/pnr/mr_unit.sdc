@@ -17,9 +17,13 @@ if {[llength $reset_ports] > 0} {
   set data_inputs [delete_from_list $data_inputs $reset_ports]
 }
 
-# Every unit port meets a register of a neighbouring unit or of the top, so
-# the top-level budgets apply to it. The maximum takes 30% of the period for
-# the far side and the wire.
+# Every unit port gets the top-level budgets, whose maximum takes 30% of the
+# period for the far side and the wire. A port normally meets a register of a
+# neighbouring unit or of the top. The AXI port's s_rd_arready is the
+# exception, because it is made combinationally from m_axi_arready and the
+# clients' s_rd_arvalid: here its path through the unit is timed between the
+# two budgets, and the whole path across units only by the synthesis of the
+# full build.
 set_input_delay -max $port_max_delay -clock core_clk $data_inputs
 set_output_delay -max $port_max_delay -clock core_clk [all_outputs]
 

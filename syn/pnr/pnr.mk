@@ -5,8 +5,8 @@ PNR_CONFIG := $(MR_ROOT)/syn/pnr/config.mk
 PNR_SDC := $(MR_ROOT)/syn/pnr/mr_unit.sdc
 PNR_CORES ?= 3
 
-# The packer is laid out as its seven sub-units, because it holds about
-# 89,000 cells, and the RX window at 8 peers (110,000 cells at 32).
+# The packer is too large to lay out whole, so its seven sub-units are laid
+# out instead, and the RX window is laid out at 8 peers.
 PNR_PACKER_UNITS := mr_tx_queues mr_tx_sched mr_tx_form mr_tx_retx mr_tx_build \
   mr_payload_fetch mr_tx_out
 PNR_UNITS ?= mr_wqe_decode mr_issue_window mr_axi_port mr_tx_arb mr_wqe_store \
