@@ -117,15 +117,17 @@ The AXI4 masters issue INCR bursts of full-width beats (``awsize`` and
 ``arsize`` equal to log2 of D/8) that never cross a 4 KB boundary. Addresses
 are aligned to the beat, and partial writes use ``wstrb``. Read data may
 return out of order between IDs and in order within one ID. W beats follow AW
-order. A response other than OKAY is counted (MEM_ERRORS) and the data is
-used as returned.
+order. The data of a response other than OKAY is used as returned (see
+MEM_ERRORS).
 
 Registers
 ---------
 
 All registers are 32 bits wide. Writes with partial ``wstrb`` update only the
-enabled bytes. A read of an unmapped address returns zero, and a write to it
-is ignored. Both return OKAY.
+enabled bytes. Bits outside a register's fields read as zero, and writes to
+them are ignored. A read of an unmapped address returns zero, and a write to
+it is ignored. Both return OKAY. Peer entries at or above the number of peers
+in CAPS, and bytes 0x10 to 0x1F of a key entry, are unmapped.
 
 =======  ==============  ====  ==========  ================================================
 Offset   Name            Acc   Reset       Description
@@ -134,7 +136,10 @@ Offset   Name            Acc   Reset       Description
 0x0004   CAPS            RO    build       [7:0] ports, [15:8] log2 of ring slots,
                                            [31:16] peers
 0x0008   CTRL            RW    0           [0] ENABLE: fetch new WQEs
-0x000C   STATUS          RO    1           [0] IDLE: nothing in flight, fetched or queued
+0x000C   STATUS          RO    1           [0] IDLE: no WQE fetched and not completed,
+                                           none posted while CTRL.ENABLE is 1, and no
+                                           frame or memory access of the requester or
+                                           the responder in flight
 0x0010   NODE_ID         RW    0           [7:0] this engine's node id
 0x0014   MAC_LO          RW    0           MAC address bits 31:0
 0x0018   MAC_HI          RW    0           [15:0] MAC address bits 47:32
@@ -142,7 +147,8 @@ Offset   Name            Acc   Reset       Description
 0x0020   UDP_PORT        RW    4791        [15:0] UDP source and destination port
 0x0024   MTU             RW    4096        [12:0] data bytes a frame, 16 to 4096
 0x0028   HOLD            RW    64          [15:0] hold time of a partial frame, cycles
-0x002C   DRR_QUANTUM     RW    4096        [15:0] deficit round robin quantum, bytes
+0x002C   DRR_QUANTUM     RW    4096        [15:0] deficit round robin quantum, bytes,
+                                           1 to 65535, 0 acts as 1
 0x0030   RTO             RW    65536       [23:0] retransmit timeout, cycles
 0x0034   RETRY_LIMIT     RW    7           [3:0] retransmissions before DOWN
 0x0038   CREDIT_MAX      RW    256         [8:0] credit window maximum, frames
@@ -210,7 +216,8 @@ Index  Name                  Counts
 8      RX_BAD_RECORDS        records that do not match the record count, the bytes
                              carried or the frame type
 9      RX_BAD_LENGTH         frame shorter than 64 bytes or longer than 5,184
-10     RX_DUP_REQ            completed REQ frames received again and answered again
+10     RX_DUP_REQ            completed REQ frames received again, including those
+                             then dropped as RX_DUP_NO_SPACE
 11     RX_EXECUTING          REQ frames received again while still executing
 12     RX_OUT_OF_WINDOW      REQ frames outside the receive window
 13     RX_BAD_ACK            acknowledgments outside the sent range, and frames
@@ -231,7 +238,8 @@ Index  Name                  Counts
 26     RETRANSMITS           REQ frames sent again
 27     TIMEOUTS              retransmit timer expiries
 28     CQ_FULL_STALLS        cycles commit waits on a full completion ring
-29     MEM_ERRORS            AXI4 responses other than OKAY
+29     MEM_ERRORS            R beats and B responses other than OKAY, except those of
+                             ring reads and CQE writes, at most one a cycle
 30     RX_ACK_UNSENT         the part of RX_BAD_ACK whose ACK PSN is at or above
                              the sent PSN and less than 2\ :sup:`23` above it
 31     RX_ACK_RETIRED        the rest of RX_BAD_ACK's out-of-range ACK PSNs
@@ -266,7 +274,9 @@ Index  Name                  Counts
 In this release every counter counts except 18, 19 and 44, which stay at
 zero because NAKs and the second port are not built. RETRY_LIMIT counts
 every destination that the hardware takes DOWN, which only the retry limit
-does while NAKs are not built.
+does while NAKs are not built. A DOWN written by software within two cycles
+of the expiry that finds the retry limit may leave RETRY_LIMIT uncounted,
+while the WQEs complete with RETRY_EXCEEDED.
 
 Frame bytes are counted as they cross the stream port, from the destination
 MAC address to the last payload byte. A frame is counted as sent when the MAC
@@ -292,8 +302,12 @@ Interrupt
 IRQ_STATUS[0] is set when IRQ_COUNT CQEs have been written since it was last
 set, or when IRQ_TIME cycles have passed since the first CQE written after it
 was last set. A CQE counts as written when its write response returns, and
-CQEs written together in one beat count together. A zero in either register disables that condition. ``irq`` is
-IRQ_STATUS[0] and IRQ_ENABLE[0]. Software clears IRQ_STATUS[0] by writing 1.
+CQEs written together in one beat count together. A zero in either register
+disables that condition. The count restarts from zero when IRQ_STATUS[0] is
+set, so CQEs beyond IRQ_COUNT in the beat that sets it are not carried. A new
+IRQ_COUNT or IRQ_TIME at or below the count or time already reached sets
+IRQ_STATUS[0] at once. ``irq`` is IRQ_STATUS[0] and IRQ_ENABLE[0]. Software
+clears IRQ_STATUS[0] by writing 1.
 
 Peer table
 ~~~~~~~~~~
@@ -318,14 +332,25 @@ Current state     Write            Effect
 DISABLED          UP, epoch E      UP with epoch E at once; PSN state of the peer
                                    is cleared in both directions
 DISABLED          other            ignored
-UP                DOWN or          DOWN at once
-                  DISABLED
+UP                DOWN or          DOWN at once (see below). Write DISABLED
+                  DISABLED         again to disable the peer.
 UP                UP               ignored
 DOWN              UP, epoch E      UP with epoch E once the peer is quiet; PSN
                                    state cleared
 DOWN              DISABLED         DISABLED once the peer is quiet
 DOWN              DOWN             ignored
 ================  ===============  ===============================================
+
+A write of DOWN or DISABLED to an UP peer takes effect two cycles after the
+W handshake of the STATE write, or three when the retry limit takes a peer
+DOWN in the cycle after the handshake. From that cycle a WQE to the peer that
+enters the decoder fails with DEST_NOT_UP, and an ACK or RESP frame from the
+peer whose ACK fields or RESP check the RX path then offers to the requester
+is dropped (RX_PEER_DOWN). An answer acts in full when the requester takes
+its ACK fields or RESP check before that cycle. The RX path offers them six
+cycles after the frame's last beat when no frame waits ahead of it, so such
+an answer whose last beat is taken at least five cycles before the W
+handshake acts.
 
 A pending request takes effect at most one cycle per peer after the peer
 becomes quiet. A write of DOWN to a DOWN peer leaves a pending request in
@@ -351,6 +376,7 @@ complete with DEST_NOT_UP or PEER_DOWN):
   memory writes and complete normally.
 * ACK and RESP frames from the peer are dropped (RX_PEER_DOWN), and so are
   REQ frames.
+* ACK and RESP frames already queued for the peer may still be sent.
 
 Going UP also ends the responder's error state for the peer (see
 Protection).
@@ -568,6 +594,8 @@ RESP FADD, CAS    16 bytes: the original value, then 8 zero bytes
 
 A RESP frame carries one record for each GET, FADD and CAS record of the REQ
 frame it answers, in the same order, each with the header of its request.
+A requester does not check a RESP's records against its REQ frame. A RESP
+that differs is outside the protocol.
 An ACK frame has no records and is 64 bytes long. The padded data of a REQ
 frame is at most MTU bytes, and so is the padded data of the RESP it will
 cause. A frame holds at most 64 records, so no frame exceeds 5,184 bytes.
@@ -596,10 +624,12 @@ submission. A frame is
 formed for a destination when its queue holds 64 records or MTU bytes of
 padded data (or response data), when the oldest queued request has waited
 HOLD cycles, or when a fence is waiting. Destinations that are ready are
-served by deficit round robin with a quantum of DRR_QUANTUM bytes. A frame
-never holds records of two fence epochs, and never more GET and atomic records
-than the destination's remaining response credit. PUT payload is read from
-LADDR as the frame forms. A frame is sent only when all its data is present.
+served by deficit round robin with a quantum of DRR_QUANTUM bytes. Each
+frame takes its length less the 64 header bytes from its destination's
+deficit. A frame never holds records of two fence epochs, and never more GET
+and atomic records than the destination's remaining response credit. PUT
+payload is read from LADDR as the frame forms. A frame is sent only when all
+its data is present.
 
 REQ frames take consecutive PSNs per destination, starting at OPEN_PSN when
 the peer goes UP, modulo 2\ :sup:`24`. They leave in PSN order. A destination has at
@@ -622,6 +652,10 @@ where R is the number of beats of the frame in progress that the MAC had not
 taken before that cycle, counting a first beat already presented (0 between
 frames). A frame is at most
 5,184 bytes, or 81 beats of 64 bytes, so the count never exceeds 85.
+The request for a frame with only PUT records reaches TX 10 cycles after the
+B handshake of the frame's last write, when the frame is the oldest one the
+responder holds, its completion moves the ACK PSN by one to three frames and
+no other source's window changes in those cycles.
 
 That ACK frame can be for another peer. Each ACK frame for another peer that
 is sent first delays the ACK frame for the requesting peer by one cycle. An
@@ -787,10 +821,10 @@ Frame                                          Action
 =============================================  ===================================
 d < 256, not received before                   accepted and executed
 d < 256, received, not completed               dropped (RX_EXECUTING)
-d < 256 and completed, or PSN within 256       answered again (RX_DUP_REQ): PUTs
-below the ACK PSN                              are not written again, GETs are
-                                               read again, atomics are answered
-                                               from the replay cache
+d < 256 and completed, or PSN within 256       counted (RX_DUP_REQ) and answered
+below the ACK PSN                              again: PUTs are not written again,
+                                               GETs are read again, atomics are
+                                               answered from the replay cache
 anything else                                  dropped (RX_OUT_OF_WINDOW)
 =============================================  ===================================
 
@@ -831,10 +865,12 @@ atomics are held.
 
 Each executed atomic stores its original value and its atomic sequence
 number in the replay cache. The cache holds 32 entries per source, indexed
-by the sequence number modulo 32, and a requester never has more than 32
-atomics outstanding, so an entry is not overwritten before its RESP has
-landed. The RESP record of an atomic carries the original value from the
-cache, then 8 zero bytes.
+by the sequence number modulo 32. The atomics that a requester has
+outstanding at one destination have sequence numbers that differ modulo 32,
+so an entry is not overwritten before its RESP has landed. This engine
+numbers its atomics in ring order and holds one while 32 earlier ones have
+not completed. The RESP record of an atomic carries the original value from
+the cache, then 8 zero bytes.
 
 An atomic in a duplicate frame never executes again. Its RESP record
 carries the cached original value when the entry holds the record's
@@ -847,9 +883,10 @@ undefined.
 
 The responder reserves response descriptors for each source equal to the
 response credit, and a requester never has more GET and atomic records
-unretired at a peer than that credit, so an original frame always fits. A
-duplicate whose records do not fit the duplicate pool is dropped and counted
-(RX_DUP_NO_SPACE).
+unretired at a peer than that credit, so an original frame always fits. The
+duplicate pool holds 64 records, shared by all sources. A duplicate whose
+records do not fit it is not answered, and it is counted in RX_DUP_NO_SPACE
+as well as in RX_DUP_REQ.
 
 Protection
 ^^^^^^^^^^
@@ -904,7 +941,9 @@ following holds (the first in this order is counted):
 #. the IP version or header length is not 0x45, the protocol is not 17, the
    destination is not IP_ADDR or the total length is not the frame length − 14
    (RX_BAD_IP)
-#. the IPv4 header checksum is wrong (RX_BAD_IP_CSUM)
+#. the IPv4 header checksum is wrong (RX_BAD_IP_CSUM). The checksum is
+   verified as RFC 1071 does, so a field of 0xFFFF is accepted where 0x0000
+   is computed.
 #. the UDP destination port is not UDP_PORT or the UDP length is not the
    frame length − 34 (RX_BAD_UDP)
 #. the transport version is not 1, the type is not 1 to 3, the destination
@@ -1015,7 +1054,8 @@ FENCE WQE to the next. The rules are:
   has retired (been acknowledged or answered). Its frames may already be
   formed and their payload read, but only once every GET of the epochs
   before it has landed, so a PUT after a fence reads a local buffer after an
-  earlier GET has written it.
+  earlier GET has written it. A GET that completes with PEER_DOWN or
+  RETRY_EXCEEDED writes nothing and counts as landed from its peer's DOWN.
 * Requests to one destination leave in ring order, but the responder may
   execute the records of several frames in any order.
 
