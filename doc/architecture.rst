@@ -934,6 +934,8 @@ Pipelines and latency
 A lone PUT with HOLD at zero crosses the engine in the steps below. The
 cycles are the ones ``top_latency_s1`` observes at the ports, counted from
 the W handshake of the doorbell write, with a memory latency of 115 cycles.
+A memory latency of L cycles presents the first R beat L + 1 cycles after
+the AR handshake, and the B response L + 1 cycles after the last W beat.
 
 =====  ================================================================
 Cycle  Step
@@ -1561,8 +1563,8 @@ The target is 80% of the wire byte rate of both ports, 64-byte PUTs to 16
 peers (eight a lane), 512-request episodes, MTU 4,096 and a memory latency
 of 115 cycles. A 400GbE port carries 86.96 bytes a cycle at 575 MHz, so the
 target is 69.57 bytes a cycle a port and 139.1 for both. The rate bench
-counts a frame as its length plus 20 bytes, so a frame of n 64-byte PUT
-records costs 80n + 84 wire bytes. The small build forms 16.2 records a
+counts a frame as its stream bytes plus 24, so a frame of n 64-byte PUT
+records costs 80n + 88 wire bytes. The small build forms 16.2 records a
 frame on average in ``top_rate_steady_s1`` (``make test``), under a
 dispatch bound of 128 over 16 peers. A lane of the large build has the same
 bound over eight peers, so its frames should be longer, and a frame holds at
@@ -1571,36 +1573,36 @@ most 64 records. The table gives both ends.
 ==========================================  ============  ============  ========
 Budget                                      16 a frame    64 a frame    Capacity
 ==========================================  ============  ============  ========
-PUT records a cycle, both ports             1.632         1.711
+PUT records a cycle, both ports             1.627         1.710
 Frames a cycle in a lane                    0.051         0.0134
-Cycles a lane may spend forming a frame,    19.6          74.8          n + c
+Cycles a lane may spend forming a frame,    19.7          74.9          n + c
 and walking it when it retires
-Ring read beats a cycle, inline PUTs        1.224         1.283         2
+Ring read beats a cycle, inline PUTs        1.220         1.282         2
 (three blocks each)
-Ring and payload read beats a cycle,        2.040         2.139         2
+Ring and payload read beats a cycle,        2.034         2.137         2
 non-inline PUTs (1.25 beats each)
-Image writes, blocks a cycle per copy       4.90          5.13          8
-Headers walked and decoded a cycle          1.632         1.711         2
-Appends a cycle in a lane                   0.816         0.856         1
-Slots committed a cycle                     1.632         1.711         2
-CQE write beats a cycle on master 0         0.204         0.214         1
+Image writes, blocks a cycle per copy       4.88          5.13          8
+Headers walked and decoded a cycle          1.627         1.710         2
+Appends a cycle in a lane                   0.814         0.855         1
+Slots committed a cycle                     1.627         1.710         2
+CQE write beats a cycle on master 0         0.203         0.214         1
 Payload read tags in use, non-inline        102           107           256
 ==========================================  ============  ============  ========
 
 Formation and the retire walk each move one slot a cycle, so a frame of n
 records takes them n + c cycles, where c is the number of cycles a lane
-spends between two frames or two walks. They keep up when c is at most 3.6
-at 16 records a frame and 10.8 at 64. The packer and the retire walk of a
+spends between two frames or two walks. They keep up when c is at most 3.7
+at 16 records a frame and 10.9 at 64. The packer and the retire walk of a
 lane must therefore start the next frame or walk within one cycle of the
 last, which meets the budget down to one record a frame. This is the
 tightest figure of the build, and the lane's unit rate test must measure it.
 
-The payload tags come from 0.82 to 0.86 reads a cycle over a round trip of
+The payload tags come from 0.81 to 0.85 reads a cycle over a round trip of
 about 125 cycles. Requests in flight follow from Little's law. A non-inline
 PUT lives about 640 cycles from the doorbell to its CQE's B response (two
 memory latencies before its first beat, the HOLD time, the peer's write and
 the CQE write). An inline PUT needs no payload read and lives about 525
-cycles, so 1.711 a cycle need about 900 in flight.
+cycles, so 1.710 a cycle need about 900 in flight.
 
 An inline PUT takes three blocks, so a 4,096-block ring holds 1,365 and an
 episode takes 1,536 blocks. The rate bench posts an episode only when all of
@@ -1618,10 +1620,10 @@ beside it without a target. A non-inline 64-byte PUT with a 64-byte aligned
 LADDR costs 1.25 read beats, a whole 1,024-bit beat for its payload and a
 quarter of a ring line for its WQE. The two R channels carry 2 beats a
 cycle, so at most 1.6 non-inline PUTs a cycle. A frame of n records costs
-80 + 84/n wire bytes a PUT, so 1.6 PUTs a cycle give 136.4 bytes a cycle at
-16 records a frame (78.4% of 173.9) and 74.8% at 64. The target is reached
+80 + 88/n wire bytes a PUT, so 1.6 PUTs a cycle give 136.8 bytes a cycle at
+16 records a frame (78.7% of 173.9) and 74.9% at 64. The target is reached
 only with frames of 12 records or fewer. Each master is also overloaded on
-its own, with 0.82 to 0.86 beats a cycle of its lane's payload reads and
+its own, with 0.81 to 0.85 beats a cycle of its lane's payload reads and
 0.20 to 0.21 of ring reads, 1.02 to 1.07 in all. An inline PUT brings its
 data with the ring read, 0.75 beats for each PUT, so the R channels run at
 61% to 64% and the payload pipeline is not needed.
