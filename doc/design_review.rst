@@ -253,8 +253,8 @@ Fourth review
      - The large build's rate is measured with 64-byte PUTs that are not
        inline, as in the small build. Each costs 1.25 read beats (its
        payload beat and a quarter of a ring line), so the two R channels
-       carry at most 1.6 a cycle, which is 78.4% of both ports at 16
-       records a frame and 74.8% at 64. The budget also counted 1,365
+       carry at most 1.6 a cycle, which is 78.7% of both ports at 16
+       records a frame and 74.9% at 64. The budget also counted 1,365
        inline PUTs in flight, where posting whole episodes keeps 853 to
        1,365.
      - target

@@ -1050,7 +1050,7 @@ package mr_tb_pkg;
         );
       capture_frame(node, f);
       check_headers(node, f);
-      wire_bytes[node] += f.b.size() + 20;
+      wire_bytes[node] += f.b.size() + 24;
       if (first_tx_cycle[node] == 0) first_tx_cycle[node] = f.t_first;
       last_tx_cycle[node] = f.t_last;
       if (f.b.size() < 64) return;
