@@ -882,6 +882,21 @@ the output register, so the report follows ``m_axis_tx_tready`` with no
 register between them. A frame cut by reset before its first beat was taken
 is never reported.
 
+A REQ frame whose peer is not UP (``peer_up``) when it reaches the frame
+boundary is dropped instead of started. Its header leaves the class queue
+and its body beats are taken from ``s_req_body_*`` and thrown away. The drop
+needs no output slot, so it goes on while the MAC stalls, and ACK and RESP
+frames can start while the body drains. The next REQ frame waits until the
+body is gone. A frame whose first beat has loaded is sent whole, and a
+dropped frame is never reported on ``m_sent_*``. ACK and RESP frames are
+sent whatever the state of their peer.
+
+``peer_busy`` marks each peer with a pending ACK, a header in build or
+queued, or a frame in progress until the MAC takes its last beat. The lane
+ORs it into its own ``peer_busy``, so a peer that went DOWN is not opened
+again while TX still holds a frame of its old session. Such a REQ frame
+reaches the boundary while its peer is still DOWN, and it is dropped.
+
 Picking an ACK clears the peer's pending bit and marks the peer busy until
 that ACK's first beat leaves. A busy peer is not picked again, so requests
 that arrive while its ACK waits gather into one later ACK, which reads the
@@ -893,17 +908,18 @@ the 512-bit build the header is exactly the first beat.
 ``mr_tx_arb`` connects two modules. The header of the next frame passes
 between them as separate fields, together with ``next_valid`` and
 ``next_type``, and the output part answers with ``take_head`` when the
-first beat loads.
+first beat loads, or with ``drop_head`` when it drops a REQ frame.
 
 ====================  ========================================================
 Module                Contents
 ====================  ========================================================
 ``mr_tx_arb_head``    pending ACKs and the ACK pick, the class counts, the
                       build stages with the peer lookup and checksum, the
-                      class queues and the class choice at the boundary
+                      class queues, the class choice at the boundary and
+                      the header count of each peer
 ``mr_tx_arb_beat``    the kept ACK state and its window reads, the header
-                      patch, the beat and body stream, the sent reports and
-                      the frame counters
+                      patch, the beat and body stream, the REQ drop, the
+                      sent reports and the frame counters
 ====================  ========================================================
 
 Memory port (``mr_axi_port``)

@@ -968,6 +968,7 @@ module mr_lane #(
   );
 
   // TX arbiter
+  wire [NUM_PEERS-1:0] arb_peer_busy;
   wire tx_idle;
   wire tx_cnt_req;
   wire tx_cnt_resp;
@@ -984,6 +985,7 @@ module mr_lane #(
       .rst(rst),
       .peer_open_valid(peer_open_valid),
       .peer_open_index(peer_open_index),
+      .peer_up(peer_up),
       .cfg_node_id(cfg_node_id),
       .cfg_mac(cfg_mac),
       .cfg_ip(cfg_ip),
@@ -1028,6 +1030,7 @@ module mr_lane #(
       .m_axis_tx_tvalid(m_axis_tx_tvalid),
       .m_axis_tx_tready(m_axis_tx_tready),
       .m_axis_tx_tlast(m_axis_tx_tlast),
+      .peer_busy(arb_peer_busy),
       .tx_idle(tx_idle),
       .cnt_tx_req(tx_cnt_req),
       .cnt_tx_resp(tx_cnt_resp),
@@ -1104,7 +1107,8 @@ module mr_lane #(
   );
 
   // Busy peers and idle
-  assign peer_busy = peer_tx_busy | src_busy | peer_req_busy | peer_resp_busy | peer_answered_busy;
+  assign peer_busy = peer_tx_busy | arb_peer_busy | src_busy | peer_req_busy | peer_resp_busy |
+      peer_answered_busy;
   assign lane_idle = packer_idle && rx_idle && responder_idle && atomic_idle && resp_idle && rel_idle &&
       land_idle && tx_idle && port_idle;
 

@@ -8,8 +8,9 @@ module mr_tx_arb #(
     input wire rst,
 
     // Peer brought UP
-    input wire       peer_open_valid,
-    input wire [7:0] peer_open_index,
+    input wire                 peer_open_valid,
+    input wire [          7:0] peer_open_index,
+    input wire [NUM_PEERS-1:0] peer_up,
 
     input wire [ 7:0] cfg_node_id,
     input wire [47:0] cfg_mac,
@@ -69,6 +70,8 @@ module mr_tx_arb #(
     input  wire                m_axis_tx_tready,
     output wire                m_axis_tx_tlast,
 
+    output wire [NUM_PEERS-1:0] peer_busy,
+
     output wire tx_idle,
     output wire cnt_tx_req,
     output wire cnt_tx_resp,
@@ -102,6 +105,9 @@ module mr_tx_arb #(
   wire                    h_single;
   wire [            15:0] h_csum;
   wire                    take_head;
+  wire                    drop_head;
+  wire [   NUM_PEERS-1:0] peer_queued;
+  wire [   NUM_PEERS-1:0] peer_sending;
   wire                    head_idle;
   wire                    out_idle;
 
@@ -154,6 +160,8 @@ module mr_tx_arb #(
       .h_single(h_single),
       .h_csum(h_csum),
       .take_head(take_head),
+      .drop_head(drop_head),
+      .peer_queued(peer_queued),
       .head_idle(head_idle)
   );
 
@@ -169,6 +177,7 @@ module mr_tx_arb #(
       .rst(rst),
       .peer_open_valid(peer_open_valid),
       .peer_open_index(peer_open_index),
+      .peer_up(peer_up),
       .cfg_node_id(cfg_node_id),
       .cfg_mac(cfg_mac),
       .cfg_ip(cfg_ip),
@@ -197,6 +206,7 @@ module mr_tx_arb #(
       .h_single(h_single),
       .h_csum(h_csum),
       .take_head(take_head),
+      .drop_head(drop_head),
       .s_resp_body_valid(s_resp_body_valid),
       .s_resp_body_ready(s_resp_body_ready),
       .s_resp_body_data(s_resp_body_data),
@@ -212,6 +222,7 @@ module mr_tx_arb #(
       .m_axis_tx_tvalid(m_axis_tx_tvalid),
       .m_axis_tx_tready(m_axis_tx_tready),
       .m_axis_tx_tlast(m_axis_tx_tlast),
+      .peer_sending(peer_sending),
       .out_idle(out_idle),
       .cnt_tx_req(cnt_tx_req),
       .cnt_tx_resp(cnt_tx_resp),
@@ -220,7 +231,8 @@ module mr_tx_arb #(
       .cnt_tx_bytes(cnt_tx_bytes)
   );
 
-  assign tx_idle = head_idle && out_idle;
+  assign tx_idle   = head_idle && out_idle;
+  assign peer_busy = peer_queued | peer_sending;
 
   // Leave body last flags to the assertions
   wire unused_body_last = &{1'b0, s_resp_body_last, s_req_body_last};

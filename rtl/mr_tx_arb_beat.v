@@ -10,8 +10,9 @@ module mr_tx_arb_beat #(
     input wire rst,
 
     // Peer brought UP
-    input wire       peer_open_valid,
-    input wire [7:0] peer_open_index,
+    input wire                 peer_open_valid,
+    input wire [          7:0] peer_open_index,
+    input wire [NUM_PEERS-1:0] peer_up,
 
     input wire [ 7:0] cfg_node_id,
     input wire [47:0] cfg_mac,
@@ -47,6 +48,7 @@ module mr_tx_arb_beat #(
     input  wire                 h_single,
     input  wire [         15:0] h_csum,
     output wire                 take_head,
+    output wire                 drop_head,
 
     // Frame bodies
     input  wire              s_resp_body_valid,
@@ -68,6 +70,8 @@ module mr_tx_arb_beat #(
     output wire                m_axis_tx_tvalid,
     input  wire                m_axis_tx_tready,
     output wire                m_axis_tx_tlast,
+
+    output wire [NUM_PEERS-1:0] peer_sending,
 
     output wire out_idle,
     output wire cnt_tx_req,
@@ -206,6 +210,7 @@ module mr_tx_arb_beat #(
   reg [12:0] out_bytes_reg;
   reg [DATA_W-1:0] beat_data;
   reg [DATA_W/8-1:0] last_keep;
+  reg [NUM_PEERS-1:0] peer_sending_bits;
 
   wire first_beat = (beat_reg == {BEATS_W{1'b0}});
   wire out_ready = !out_valid_reg || m_axis_tx_tready;
@@ -214,7 +219,28 @@ module mr_tx_arb_beat #(
   // because both its kept state and the read in flight are still the old
   // session's. The next cycle binds the open state.
   wire open_hold = first_beat && peer_open_valid && (peer_open_index == h_peer);
-  wire head_valid = !first_beat || (next_valid && !open_hold);
+
+  // Drop a REQ frame whose peer is no longer UP before its first beat loads,
+  // then discard its body. The drop needs no output slot, so it goes on while
+  // the MAC stalls, and the next REQ frame waits until the body is gone.
+  reg [BEATS_W-1:0] drop_left_reg;
+  wire dropping = (drop_left_reg != {BEATS_W{1'b0}});
+  wire req_down = (next_type == TYPE_REQ) && !peer_up[h_peer_index];
+  wire req_hold = (next_type == TYPE_REQ) && dropping;
+  wire head_valid = !first_beat || (next_valid && !open_hold && !req_down && !req_hold);
+
+  assign drop_head = first_beat && next_valid && req_down && !dropping;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drop_left_reg <= {BEATS_W{1'b0}};
+    end else if (drop_head) begin
+      drop_left_reg <= h_body_beats;
+    end else if (dropping && s_req_body_valid) begin
+      drop_left_reg <= drop_left_reg - 1'b1;
+    end
+  end
+
   wire [1:0] frame_type = first_beat ? next_type : frame_type_reg;
   wire [BEATS_W-1:0] frame_body_beats = first_beat ? h_body_beats : frame_body_beats_reg;
   wire [BEAT_LOG2-1:0] frame_last_bytes_m1 = first_beat ? h_last_bytes_m1 : frame_last_bytes_m1_reg;
@@ -231,7 +257,7 @@ module mr_tx_arb_beat #(
 
   assign take_head = load && first_beat;
   assign s_resp_body_ready = out_ready && head_valid && need_body && from_resp;
-  assign s_req_body_ready = out_ready && head_valid && need_body && from_req;
+  assign s_req_body_ready = (out_ready && head_valid && need_body && from_req) || dropping;
 
   always @(posedge clk) begin
     if (take_head) begin
@@ -360,6 +386,18 @@ module mr_tx_arb_beat #(
   assign cnt_tx_ack = cnt_ack_reg;
   assign cnt_tx_throttle = cnt_throttle_reg;
   assign cnt_tx_bytes = cnt_bytes_reg;
-  assign out_idle = first_beat && !out_valid_reg;
+  assign out_idle = first_beat && !out_valid_reg && !dropping;
+
+  // Mark the peer of the frame in progress until the MAC takes its last beat
+  wire sending = !first_beat || out_valid_reg;
+  integer p;
+
+  always @(*) begin
+    for (p = 0; p < NUM_PEERS; p = p + 1) begin
+      peer_sending_bits[p] = sending && (out_peer_reg == p[7:0]);
+    end
+  end
+
+  assign peer_sending = peer_sending_bits;
 
 endmodule

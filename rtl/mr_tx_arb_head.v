@@ -59,8 +59,10 @@ module mr_tx_arb_head #(
     output wire                 h_single,
     output wire [         15:0] h_csum,
     input  wire                 take_head,
+    input  wire                 drop_head,
 
-    output wire head_idle
+    output wire [NUM_PEERS-1:0] peer_queued,
+    output wire                 head_idle
 );
   `include "mr_defs.vh"
 
@@ -68,6 +70,7 @@ module mr_tx_arb_head #(
   localparam integer PEER_W = (NUM_PEERS > 1) ? $clog2(NUM_PEERS) : 1;
   localparam integer CLASS_DEPTH = 4;
   localparam integer CLASS_ADDR_W = 2;
+  localparam integer HEADER_COUNT_W = CLASS_ADDR_W + 2;
   localparam integer HDR_LAST_I = MR_HDR_BYTES - 1;
   localparam integer BEAT_ROUND_I = BEAT_BYTES - 1;
   localparam integer SINGLE_MAX_I = BEAT_BYTES - MR_HDR_BYTES;
@@ -414,7 +417,7 @@ module mr_tx_arb_head #(
 
   assign ack_leave = take_head && (next_type == TYPE_ACK);
   assign resp_leave = take_head && (next_type == TYPE_RESP);
-  assign req_leave = take_head && (next_type == TYPE_REQ);
+  assign req_leave = (take_head || drop_head) && (next_type == TYPE_REQ);
 
   // Count headers per class from the build choice to the first beat
   always @(posedge clk) begin
@@ -431,6 +434,33 @@ module mr_tx_arb_head #(
           {{CLASS_ADDR_W{1'b0}}, req_leave};
     end
   end
+
+  // Count the headers of each peer from the build choice until they leave,
+  // so that the peer is not quiet while TX holds a frame for it
+  reg [HEADER_COUNT_W-1:0] header_count_reg[0:NUM_PEERS-1];
+  wire [PEER_W-1:0] sel_index = sel_peer[PEER_W-1:0];
+  wire [PEER_W-1:0] h_index = h_peer[PEER_W-1:0];
+  wire head_leave = take_head || drop_head;
+  integer c;
+
+  always @(posedge clk) begin
+    for (c = 0; c < NUM_PEERS; c = c + 1) begin
+      if (rst) begin
+        header_count_reg[c] <= {HEADER_COUNT_W{1'b0}};
+      end else begin
+        header_count_reg[c] <= header_count_reg[c] +
+            {{(HEADER_COUNT_W - 1) {1'b0}}, accept && (sel_index == c[PEER_W-1:0])} -
+            {{(HEADER_COUNT_W - 1) {1'b0}}, head_leave && (h_index == c[PEER_W-1:0])};
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_PEERS; g = g + 1) begin : g_queued
+      assign peer_queued[g] = (header_count_reg[g] != {HEADER_COUNT_W{1'b0}}) || pending_reg[g];
+    end
+  endgenerate
 
   // Leave queue status to the assertions
   wire unused_status = &{1'b0, s1_body_round[BEAT_LOG2-1:0], ack_q_s_ready, resp_q_s_ready,

@@ -8,8 +8,10 @@ module mr_tx_arb_chk #(
     input logic clk,
     input logic rst,
 
-    input logic       peer_open_valid,
-    input logic [7:0] peer_open_index,
+    input logic                 peer_open_valid,
+    input logic [          7:0] peer_open_index,
+    input logic [NUM_PEERS-1:0] peer_up,
+    input logic [NUM_PEERS-1:0] peer_busy,
 
     input logic                s_resp_valid,
     input logic                s_resp_ready,
@@ -49,6 +51,11 @@ module mr_tx_arb_chk #(
     input logic [        63:0] ack_rd_sack,
 
     input logic               ack_req_valid,
+    input logic               take_head,
+    input logic               drop_head,
+    input logic [        1:0] next_type,
+    input logic [        7:0] h_peer,
+    input logic [BEATS_W-1:0] h_body_beats,
     input logic               first_beat,
     input logic               out_valid_reg,
     input logic [BEATS_W-1:0] beat_reg,
@@ -328,7 +335,7 @@ module mr_tx_arb_chk #(
         sent_q[sent_wr%SENT_DEPTH] <= {s_req_retx, s_req_peer, s_req_psn};
         sent_wr <= sent_wr + 1;
       end
-      if (m_sent_valid) sent_rd <= sent_rd + 1;
+      if (m_sent_valid || drop_head) sent_rd <= sent_rd + 1;
     end
   end
 
@@ -350,6 +357,54 @@ module mr_tx_arb_chk #(
   a_sent_depth :
   assert property (sent_wr - sent_rd <= 8)
   else $error("tx: more REQ descriptors in the arbiter than its stages hold");
+
+  // REQ frames of a peer that is not UP. The first beat of a REQ frame loads
+  // only while its peer is UP, and a frame is dropped only when its peer is
+  // not UP, in the place of the next REQ descriptor. A REQ frame starts only
+  // once the bodies of the frames before it, dropped ones included, are gone.
+  int req_heads;
+
+  always_ff @(posedge clk) begin
+    if (rst) req_heads <= 0;
+    else if ((drop_head || (take_head && next_type == 2'd1)) && h_body_beats != '0)
+      req_heads <= req_heads + 1;
+  end
+
+  a_req_peer_up :
+  assert property (take_head && next_type == 2'd1 |-> h_peer < NUM_PEERS && peer_up[h_peer] &&
+                   req_body_rd == req_heads && req_body_taken == 8'd0)
+  else $error("tx: REQ frame to peer %0d starts while the peer is not UP", $sampled(h_peer));
+
+  a_drop_peer_down :
+  assert property (drop_head |-> next_type == 2'd1 && !take_head && h_peer < NUM_PEERS &&
+                   !peer_up[h_peer] && sent_rd != sent_wr && sent_head[31:24] == h_peer)
+  else $error("tx: REQ frame to peer %0d dropped while the peer is UP", $sampled(h_peer));
+
+  // Busy peers. A peer is busy while a REQ descriptor for it waits in the
+  // arbiter and while a frame to it is on the wire.
+  logic [NUM_PEERS-1:0] req_waiting;
+  logic [          7:0] wire_peer;
+
+  always_comb begin
+    req_waiting = '0;
+    for (int i = 0; i < 8; i++) begin
+      if (sent_rd + i < sent_wr && sent_q[(sent_rd+i)%SENT_DEPTH][31:24] < NUM_PEERS)
+        req_waiting[sent_q[(sent_rd+i)%SENT_DEPTH][31:24]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tx_first) wire_peer <= tx_peer;
+  end
+
+  a_busy_held :
+  assert property ((req_waiting & ~peer_busy) == '0)
+  else $error("tx: peer with a REQ frame in the arbiter not busy (%h)", $sampled(req_waiting));
+
+  a_busy_wire :
+  assert property (m_axis_tx_tvalid && mac_in_frame && wire_peer < NUM_PEERS |->
+                   peer_busy[wire_peer])
+  else $error("tx: peer %0d not busy with its frame on the wire", $sampled(wire_peer));
 
 endmodule
 

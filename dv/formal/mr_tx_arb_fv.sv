@@ -18,6 +18,7 @@ module mr_tx_arb_fv #(
     input wire        m_axis_tx_tready,
     input wire        peer_open_valid,
     input wire [ 7:0] peer_open_index,
+    input wire [ 1:0] peer_up,
     input wire        pick
 );
 
@@ -43,9 +44,11 @@ module mr_tx_arb_fv #(
   wire [23:0] s_req_psn = 24'd0;
   wire [6:0] s_req_records = 7'd1;
 
+  // Number the REQ body beats that are not dropped, and mark the dropped ones
   reg [14:0] req_beats, resp_beats;
+  wire              req_dropping = dut.u_beat.dropping;
   wire [DATA_W-1:0] s_resp_body_data = {{(DATA_W - 16) {1'b0}}, resp_beats, 1'b1};
-  wire [DATA_W-1:0] s_req_body_data = {{(DATA_W - 16) {1'b0}}, req_beats, 1'b0};
+  wire [DATA_W-1:0] s_req_body_data = {{(DATA_W - 17) {1'b0}}, req_dropping, req_beats, 1'b0};
 
   wire [       7:0] peer_addr_index;
   wire [       7:0] ack_rd_peer;
@@ -63,6 +66,7 @@ module mr_tx_arb_fv #(
   wire              cnt_tx_ack;
   wire              m_sent_valid;
   wire [       7:0] m_sent_peer;
+  wire [       1:0] peer_busy;
 
   mr_tx_arb #(
       .DATA_W(DATA_W),
@@ -73,6 +77,7 @@ module mr_tx_arb_fv #(
       .rst(rst),
       .peer_open_valid(peer_open_valid),
       .peer_open_index(peer_open_index),
+      .peer_up(peer_up),
       .cfg_node_id(8'd7),
       .cfg_mac(48'h02_00_00_00_00_07),
       .cfg_ip(32'h0a00_0007),
@@ -117,6 +122,7 @@ module mr_tx_arb_fv #(
       .m_axis_tx_tvalid(m_axis_tx_tvalid),
       .m_axis_tx_tready(m_axis_tx_tready),
       .m_axis_tx_tlast(m_axis_tx_tlast),
+      .peer_busy(peer_busy),
       .tx_idle(tx_idle),
       .cnt_tx_req(cnt_tx_req),
       .cnt_tx_resp(cnt_tx_resp),
@@ -170,7 +176,7 @@ module mr_tx_arb_fv #(
       req_beats  <= 15'd0;
       resp_beats <= 15'd0;
     end else begin
-      req_beats  <= req_beats + req_body_take;
+      req_beats  <= req_beats + (req_body_take && !req_dropping);
       resp_beats <= resp_beats + resp_body_take;
     end
   end
@@ -214,6 +220,7 @@ module mr_tx_arb_fv #(
   wire [7:0] beat_peer = m_axis_tx_tdata[45*8+:8];
   wire [1:0] beat_type = m_axis_tx_tdata[42*8+:2];
   wire [14:0] beat_body = m_axis_tx_tdata[15:1];
+  wire beat_dropped = m_axis_tx_tdata[16];
   wire body_source_resp = m_axis_tx_tdata[0];
   reg mac_in_frame;
   reg [7:0] wire_beat;
@@ -404,8 +411,17 @@ module mr_tx_arb_fv #(
         end else begin
           assert (frame_type != TYPE_ACK && body_source_resp == (frame_type == TYPE_RESP));
           assert (beat_body == (body_source_resp ? next_resp_body : next_req_body));
+          assert (!beat_dropped);
         end
       end
+
+      // A REQ frame starts only while its peer is UP, and one whose peer is not
+      // UP is dropped from the head of its class
+      if (dut.take_head && dut.next_type == TYPE_REQ) assert (peer_up[head_peer]);
+      if (dut.drop_head)
+        assert (dut.next_type == TYPE_REQ && !peer_up[head_peer] && !dut.take_head &&
+                dut.u_head.req_leave);
+      if (dut.u_head.req_leave && !dut.take_head) assert (dut.drop_head);
 
       // A sent event comes with the first beat of every REQ frame, and only then
       assert (m_sent_valid == (beat && !mac_in_frame && beat_type == TYPE_REQ));

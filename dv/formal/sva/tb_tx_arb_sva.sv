@@ -18,6 +18,8 @@ module tb_tx_arb_sva;
   logic                   m_sent_retx;
   logic                   peer_open_valid;
   logic [            7:0] peer_open_index;
+  logic [  NUM_PEERS-1:0] peer_up = '1;
+  logic [  NUM_PEERS-1:0] peer_busy;
   logic [            7:0] cfg_node_id;
   logic [           47:0] cfg_mac;
   logic [           31:0] cfg_ip;
