@@ -347,6 +347,12 @@ complete with DEST_NOT_UP or PEER_DOWN):
 * WQEs queued for the peer and not yet in a frame complete with PEER_DOWN.
 * Frames to the peer that are formed but not yet answered complete with
   PEER_DOWN for each of their WQEs. Frames still waiting in TX are discarded.
+  A REQ frame whose first beat the MAC was already offered is sent whole. If
+  the W handshake of the STATE write falls in cycle t, no REQ frame to the
+  peer has its first beat presented on ``m_axis_tx_tvalid`` in cycle t + 3
+  or later. The write takes effect a cycle later for each cycle in which
+  the hardware takes a peer DOWN at the retry limit at the same time.
+* ACK and RESP frames already queued for the peer may still be sent.
 * Frames in the answered state (their RESP is being landed) finish their
   memory writes and complete normally.
 * ACK and RESP frames from the peer are dropped (RX_PEER_DOWN), and so are
