@@ -147,8 +147,10 @@ module mr_regs #(
     end
   endfunction
 
-  // Port enable, low in reset and the first cycle after it
-  reg port_en_reg;
+  // Port enable, low in reset and the first cycle after it. The rst term keeps
+  // a transfer from completing at the edge that starts a reset.
+  reg  port_en_reg;
+  wire port_en = port_en_reg && !rst;
 
   always @(posedge clk) begin
     if (rst) port_en_reg <= 1'b0;
@@ -165,11 +167,10 @@ module mr_regs #(
   wire        wr_apply;
   wire        wr_hold;
 
-  assign wr_accept = port_en_reg && !wr_pending_reg && !bvalid_reg &&
-      s_axil_awvalid && s_axil_wvalid;
+  assign wr_accept = port_en && !wr_pending_reg && !bvalid_reg && s_axil_awvalid && s_axil_wvalid;
   assign s_axil_awready = wr_accept;
   assign s_axil_wready = wr_accept;
-  assign s_axil_bvalid = bvalid_reg;
+  assign s_axil_bvalid = bvalid_reg && !rst;
   assign s_axil_bresp = AXI_OKAY;
 
   always @(posedge clk) begin
@@ -362,7 +363,7 @@ module mr_regs #(
       irq_status_reg <= 1'b0;
   end
 
-  assign irq = irq_status_reg && irq_enable_reg;
+  assign irq = irq_status_reg && irq_enable_reg && !rst;
 
   assign cfg_enable = ctrl_enable_reg;
   assign cfg_node_id = node_id_reg;
@@ -401,9 +402,9 @@ module mr_regs #(
   reg  [31:0] rdata_reg;
   wire        rd_accept;
 
-  assign rd_accept = port_en_reg && !rd_stage1_reg && !rd_stage2_reg && !rvalid_reg && s_axil_arvalid;
+  assign rd_accept = port_en && !rd_stage1_reg && !rd_stage2_reg && !rvalid_reg && s_axil_arvalid;
   assign s_axil_arready = rd_accept;
-  assign s_axil_rvalid = rvalid_reg;
+  assign s_axil_rvalid = rvalid_reg && !rst;
   assign s_axil_rdata = rdata_reg;
   assign s_axil_rresp = AXI_OKAY;
 
