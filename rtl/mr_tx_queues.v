@@ -328,12 +328,13 @@ module mr_tx_queues #(
   always @(posedge clk) begin
     if (rst) begin
       scan_reg <= {PEER_W{1'b0}};
+      scan_peer_reg <= {PEER_W{1'b0}};
       scan_open_reg <= 1'b1;
     end else begin
       scan_reg <= (scan_reg == SCAN_LAST) ? {PEER_W{1'b0}} : scan_reg + 1'b1;
+      scan_peer_reg <= scan_reg;
       scan_open_reg <= peer_up[scan_reg] && rel_window_open[scan_reg];
     end
-    scan_peer_reg <= scan_reg;
   end
 
   // Move the scanned destination's queue in or out of the count when its
