@@ -115,8 +115,9 @@ module mr_commit_chk #(
   assert property (acc_valid |-> s_valid)
   else $error("commit: open beat without a following CQE");
 
+  // A CQ_SIZE write clears CQ_HEAD a cycle before the allocation count
   a_cq_not_overfilled :
-  assert property ({1'b0, 16'(cq_alloc - cq_head)} <= cq_size)
+  assert property (!cq_ring_reset |-> {1'b0, 16'(cq_alloc - cq_head)} <= cq_size)
   else $error("commit: completion ring overfilled (alloc %0d, head %0d)", cq_alloc, cq_head);
 
   a_cq_in_flight :

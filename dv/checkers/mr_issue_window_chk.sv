@@ -40,6 +40,10 @@ module mr_issue_window_chk #(
   endclocking
   default disable iff (rst);
 
+  // Cycles since reset, so that no check compares values from both sides of it
+  int settled = 0;
+  always @(posedge clk) settled <= rst ? 0 : (settled < 3 ? settled + 1 : settled);
+
   logic [1:0] epoch_after;
   assign epoch_after = epoch_cur + 2'd1;
 
@@ -57,7 +61,8 @@ module mr_issue_window_chk #(
   else $error("issue window: append changed while stalled");
 
   a_trk_once :
-  assert property (trk_valid == $past(s_dec_valid && s_dec_ready))
+  assert property (disable iff (rst || settled <= 1)
+    trk_valid == $past(s_dec_valid && s_dec_ready))
   else $error("issue window: trk does not follow acceptance");
 
   // Epoch lookahead

@@ -29,9 +29,9 @@ module mr_regs_chk #(
     input logic irq
 );
 
-  // Quiet in reset and the first cycle after it, sampled from the second reset cycle on
+  // Quiet in reset and the first cycle after it
   a_reset_quiet :
-  assert property (@(posedge clk) $past(
+  assert property (@(posedge clk) rst || $past(
       rst
   ) |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid &&
       !irq);
@@ -136,11 +136,15 @@ module mr_reg_counters_chk #(
     input logic [5:0] rd_index
 );
 
+  // Cycles since reset, so that no check compares values from both sides of it
+  int settled = 0;
+  always @(posedge clk) settled <= rst ? 0 : (settled < 3 ? settled + 1 : settled);
+
   // Counters step by one on an increment, saturate, and only a write clears them
   generate
     for (genvar c = 0; c < NUM_EVENT; c++) begin : g_counter
       a_counter_step :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || settled <= 1)
         counters[c] == 32'd0 || counters[c] == $past(
           counters[c]
       ) || ($past(
@@ -149,7 +153,7 @@ module mr_reg_counters_chk #(
           counters[c]
       ) + 32'd1));
       a_counter_saturate :
-      assert property (@(posedge clk) disable iff (rst) $past(
+      assert property (@(posedge clk) disable iff (rst || settled <= 1) $past(
           counters[c]
       ) == 32'hFFFF_FFFF |-> counters[c] == 32'hFFFF_FFFF || counters[c] == 32'd0);
     end
@@ -161,7 +165,8 @@ module mr_reg_counters_chk #(
       logic [63:0] total;
       assign total = {bytes_high[k] + 32'(bytes_carry[k]), bytes_low[k]};
       a_bytes_step :
-      assert property (@(posedge clk) disable iff (rst) total == 64'd0 || total == $past(
+      assert property (@(posedge clk) disable iff (rst || settled <= 1)
+        total == 64'd0 || total == $past(
           total
       ) + 64'($past(
           cnt_bytes[13*k+:13]
@@ -169,7 +174,7 @@ module mr_reg_counters_chk #(
 
       // A read of the low word captures the high word that belongs to it
       a_bytes_capture :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || settled <= 1)
         rd_valid && rd_index == 6'(50 + 2 * k) |=> captured_high[k] == $past(
           total[63:32]
       ));

@@ -17,7 +17,11 @@ module mr_rel_credit_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst);
+  default disable iff (rst || settled <= 1);
+
+  // Cycles since reset, so that no check compares values from both sides of it
+  int settled = 0;
+  always @(posedge clk) settled <= rst ? 0 : (settled < 3 ? settled + 1 : settled);
 
   // A lowered maximum holds only from the next tick
   logic [8:0] max_prev_reg;

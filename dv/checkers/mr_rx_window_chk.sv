@@ -39,6 +39,10 @@ module mr_rx_window_chk #(
   endclocking
   default disable iff (rst);
 
+  // Cycles since reset, so that no check compares values from both sides of it
+  int settled = 0;
+  always @(posedge clk) settled <= rst ? 0 : (settled < 3 ? settled + 1 : settled);
+
   function automatic bit run_completed(logic [NUM_PEERS*256-1:0] cpl, int src, logic [23:0] ack,
                                        int step);
     for (int i = 0; i < step; i++) begin
@@ -83,7 +87,8 @@ module mr_rx_window_chk #(
   a_cls_latency :
   assert property (s_cls_valid && s_cls_ready |-> ##2 cls_rvalid);
   a_cls_no_extra :
-  assert property (cls_rvalid |-> $past(s_cls_valid && s_cls_ready, 2));
+  assert property (disable iff (rst || settled <= 2)
+    cls_rvalid |-> $past(s_cls_valid && s_cls_ready, 2));
 
   // A PSN is accepted only while its received bit is clear
   a_accept_once :
@@ -110,7 +115,7 @@ module mr_rx_window_chk #(
   // The ACK PSN of a source moves only by an advance or an open
   for (genvar s = 0; s < NUM_PEERS; s++) begin : g_src
     a_ack_moves :
-    assert property (ack_psn_reg[s*24+:24] != $past(
+    assert property (disable iff (rst || settled <= 1) ack_psn_reg[s*24+:24] != $past(
         ack_psn_reg[s*24+:24]
     ) |-> $past(
         (adv_write && adv_w_src_reg == s) || (peer_open_valid && peer_open_index == s)

@@ -23,6 +23,10 @@ module mr_tx_queues_chk #(
 
   logic [CNT_W-1:0] open_wait_sum;
 
+  // Cycles since reset, so that no check compares values from both sides of it
+  int settled = 0;
+  always @(posedge clk) settled <= rst ? 0 : (settled < 3 ? settled + 1 : settled);
+
   always_comb begin
     open_wait_sum = CNT_W'(app_count);
     for (int p = 0; p < NUM_PEERS; p++) if (open_reg[p]) open_wait_sum += count_reg[p];
@@ -36,7 +40,7 @@ module mr_tx_queues_chk #(
 
   // Only a destination that opens takes the count past the bound
   a_dispatch_bound :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || settled <= 1)
       open_wait_reg >= limit && !(flip && scan_open_reg) |=> open_wait_reg <= $past(open_wait_reg))
   else $error("queues: %0d slots wait for open destinations", $sampled(open_wait_reg));
 

@@ -38,6 +38,10 @@ module mr_issue_window_sva #(
   int checks = 0;
   int failures = 0;
 
+  // Cycles since reset, so that no check compares values from both sides of it
+  int settled = 0;
+  always @(posedge clk) settled <= rst ? 0 : (settled < 3 ? settled + 1 : settled);
+
   // Classify the offered WQE
   logic accept, done, atomic, dispatch;
   assign accept = s_dec_valid && s_dec_ready;
@@ -123,7 +127,7 @@ module mr_issue_window_sva #(
 
   // Epoch release
   a_epoch_step :
-  assert property (epoch_cur != $past(epoch_cur) |->
+  assert property (disable iff (rst || settled <= 1) epoch_cur != $past(epoch_cur) |->
                    epoch_cur == $past(epoch_cur) + 2'd1 && $past(unretired_cur_reg) == 0)
     checks++;
   else begin
@@ -141,7 +145,8 @@ module mr_issue_window_sva #(
 
   // One trk report per accepted WQE
   a_trk_once :
-  assert property (accept |=> trk_valid && trk_slot == $past(s_dec_slot))
+  assert property (disable iff (rst || settled <= 1)
+    accept |=> trk_valid && trk_slot == $past(s_dec_slot))
     checks++;
   else begin
     failures++;
@@ -149,7 +154,7 @@ module mr_issue_window_sva #(
   end
 
   a_trk_only :
-  assert property (trk_valid |-> $past(accept))
+  assert property (disable iff (rst || settled <= 1) trk_valid |-> $past(accept))
     checks++;
   else begin
     failures++;

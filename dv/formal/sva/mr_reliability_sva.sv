@@ -43,6 +43,10 @@ module mr_reliability_sva #(
   int checks = 0;
   int failures = 0;
 
+  // Cycles since reset, so that no check compares values from both sides of it
+  int settled = 0;
+  always @(posedge clk) settled <= rst ? 0 : (settled < 3 ? settled + 1 : settled);
+
   // Model every descriptor by peer and PSN
   typedef logic [PEER_W+23:0] desc_key_t;
   int state[desc_key_t];
@@ -121,7 +125,7 @@ module mr_reliability_sva #(
   end
 
   a_rchk_result :
-  assert property (rchk_ok |-> rchk_rvalid && $past(rchk_answer))
+  assert property (disable iff (rst || settled <= 1) rchk_ok |-> rchk_rvalid && $past(rchk_answer))
     checks++;
   else begin
     failures++;
