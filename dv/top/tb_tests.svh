@@ -318,6 +318,9 @@ function automatic void drive_reset(int node, bit value);
   port.drive_rst(value);
 endfunction
 
+// Edges a node reset is held after the one that raises it
+int reset_hold_cycles = 16;
+
 // Drive reset on one engine; the memory model and MAC follow it
 task automatic hold_reset(int node, int length);
   virtual mr_node_if port = vifs[node];
@@ -734,11 +737,14 @@ task automatic test_reset_node();
     // Reset the victim while frames to it wait at the switch
     net.hold_pair[other][victim] = 1;
     hosts[victim].stop_service();
-    hold_reset(victim, 16);
+    hold_reset(victim, reset_hold_cycles);
     lose_unfinished(victim);
     net.node_reset(victim);
     for (int d = 0; d < NUM_PEERS; d++) hosts[victim].peer_state[d] = PEER_DISABLED;
     net.rx_queue[victim].push_back(stale.copy());
+
+    // Count deliveries from mid-cycle, after any frame the MAC finished at the reset edge
+    @(negedge clk);
     delivered_before = net.rx_delivered[victim];
     release_reset_with_read(victim, id_value);
     check(id_value == ID_VALUE, $sformatf(
@@ -1177,6 +1183,7 @@ endtask
 `include "tb_key_tests.svh"
 `include "tb_rx_corpus_tests.svh"
 `include "tb_remote_key_tests.svh"
+`include "tb_reset_port_tests.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1246,6 +1253,7 @@ task automatic run_test(string name);
       if (!found) run_reopen_test(name, found);
       if (!found) run_reopen_held_test(name, found);
       if (!found) run_rx_corpus_test(name, found);
+      if (!found) run_reset_port_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

@@ -17,6 +17,7 @@ module tb_top;
   longint unsigned max_cycles;
 
   bit checking = 0;
+  int power_up_reset_cycles;
 
   always @(posedge clk) net.cycle++;
 
@@ -317,6 +318,7 @@ module tb_top;
       mac_rx_valid_pct[n] = 100;
     end
     model = new(memories, NODES);
+    $assertoff;
     #0;
     for (int n = 0; n < NODES; n++) begin
       hosts[n] = new(n, vifs[n], memories[n], model);
@@ -324,10 +326,20 @@ module tb_top;
       drive_reset(n, 1);
     end
     net.open_captures(capture_dir);
-    repeat (3) @(posedge clk);
-    checking = 1;
-    repeat (5) @(posedge clk);
-    for (int n = 0; n < NODES; n++) drive_reset(n, 0);
+
+    // Hold the power-up reset 8 cycles, or RESET_CYCLES, with the port checks on from the
+    // fourth cycle or the last. The checkers start after the first reset edge, because
+    // before it they would sample the unknown state of power-up.
+    if (!$value$plusargs("RESET_CYCLES=%d", power_up_reset_cycles)) power_up_reset_cycles = 8;
+    for (int c = 0; c < power_up_reset_cycles; c++) begin
+      @(posedge clk);
+      if (c == 2 || c == power_up_reset_cycles - 1) checking = 1;
+      if (c == power_up_reset_cycles - 1) for (int n = 0; n < NODES; n++) drive_reset(n, 0);
+      if (c == 0) begin
+        @(negedge clk);
+        $asserton;
+      end
+    end
     repeat (2) @(posedge clk);
 
     $display("[%0t] test %s with %0d engines, sessions open at PSN %0d", $time, test, NODES,
