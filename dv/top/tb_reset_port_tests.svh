@@ -166,34 +166,43 @@ task automatic time_leave_down(int node, int peer, int epoch, output int cycles)
 endtask
 
 // A DOWN peer that no engine plays asks for UP, on an idle engine and then while the ring of
-// engine 0 is full of 64-byte PUTs to engines 1 and 2. Traffic to other peers must not hold
-// the request back by more than one scan of the peers.
+// engine 0 is full of short PUTs to engines 1 and 2. Traffic to other peers must not hold the
+// request back by more than one scan of the peers.
 task automatic test_leave_down();
   localparam int PEER = 5;
-  int idle_cycles, busy_cycles;
+  int cycles, idle_max = 0, busy_max = 0;
   check(NODES >= 3, "leave_down runs with at least three engines");
   if (NODES < 3) return;
   bring_up();
   fill_all();
   hosts[0].write_peer(PEER, PEER_UP, 1);
-  hosts[0].write_peer(PEER, PEER_DOWN, 1);
-  time_leave_down(0, PEER, 2, idle_cycles);
-  hosts[0].write_peer(PEER, PEER_DOWN, 2);
 
-  // Keep the ring full, eight PUTs to a doorbell, and ask for UP once the doorbells stop
+  // Time four requests on the idle engine
+  for (int epoch = 2; epoch < 6; epoch++) begin
+    hosts[0].write_peer(PEER, PEER_DOWN, epoch - 1);
+    time_leave_down(0, PEER, epoch, cycles);
+    if (cycles > idle_max) idle_max = cycles;
+  end
+
+  // Fill the ring, eight PUTs to a doorbell, then time eight requests while it drains
   for (int i = 0; i < 2400; i++) begin
-    hosts[0].post(make_put(0, 1 + i % 2, 64, 64 * (i % 200), 64 * (i % 200)));
+    hosts[0].post(make_put(0, 1 + i % 2, 16, 16 * (i % 800), 16 * (i % 800)));
     if (i % 8 == 7) hosts[0].doorbell();
   end
   hosts[0].stop_service();
-  $display("[%0t] leave_down: %0d WQEs posted, %0d CQEs read", $time,
-           hosts[0].posted.size(), hosts[0].cq_count);
-  time_leave_down(0, PEER, 3, busy_cycles);
-  $display("[%0t] leave_down: UP seen after %0d cycles idle, %0d under traffic", $time,
-           idle_cycles, busy_cycles);
-  check(busy_cycles <= idle_cycles + 32, $sformatf(
-        "leave_down: UP under traffic after %0d cycles, idle after %0d", busy_cycles,
-        idle_cycles));
+  $display("[%0t] leave_down: %0d WQEs posted, %0d CQEs read", $time, hosts[0].posted.size(),
+           hosts[0].cq_count);
+  for (int epoch = 6; epoch < 14; epoch++) begin
+    hosts[0].write_peer(PEER, PEER_DOWN, epoch - 1);
+    time_leave_down(0, PEER, epoch, cycles);
+    $display("[%0t] leave_down: UP with epoch %0d seen after %0d cycles", $time, epoch, cycles);
+    check(cycles <= idle_max + 32, $sformatf(
+          "leave_down: UP under traffic after %0d cycles, at most %0d on the idle engine",
+          cycles, idle_max));
+    if (cycles > busy_max) busy_max = cycles;
+  end
+  $display("[%0t] leave_down: UP seen after at most %0d cycles idle, %0d under traffic", $time,
+           idle_max, busy_max);
   start_services();
   finish_episode("leave_down");
   check_counters("leave_down");
