@@ -129,8 +129,8 @@ credits), and ``peer_down_*`` when a peer enters DOWN from UP (the packer
 flushes its queue, reliability completes its open frames). Two changes never
 pulse in the same cycle. ``hw_down_*`` requests DOWN from the hardware.
 ``peer_busy`` is the OR of every lane's per-peer activity and of the issue
-window's ``down_drain``, which marks every peer busy. A request to leave
-DOWN waits until the peer's bit is low. ``peer_addr_index`` selects
+window's ``peer_held``. A request to leave DOWN waits until the peer's bit
+is low. ``peer_addr_index`` selects
 the peer whose MAC and IP appear on ``peer_addr_mac`` and ``peer_addr_ip``
 in the next cycle.
 
@@ -218,17 +218,18 @@ the 2-entry append FIFO is empty, and waits in the FIFO otherwise.
 path from ``m_app_ready`` back to the decoder.
 
 A WQE that passed the decoder's peer check can still wait in the decoder
-(``dec_in_flight``, up to four) or in the append FIFO when its peer goes
-DOWN. The lanes do not see it yet, so on ``peer_down_valid`` the window
-counts the WQEs held in both places and raises ``down_drain`` until they
-have left, either to the lane queues, where the flush completes them with
-PEER_DOWN, or as failed WQEs. A WQE taken after the DOWN sees the peer DOWN
-and is not counted. Both places keep ring order, so the counted WQEs are
-the oldest of each, and a counted WQE moves to the FIFO count when it is
-pushed there, because a failed WQE behind it may leave first.
-``down_drain`` holds every peer busy, not just the one that went DOWN,
-which needs only five bits of state and delays a request of another peer to leave
-DOWN by as long as the held WQEs wait.
+(up to four) or in the append FIFO when its peer goes DOWN. The lanes do not
+see it yet, so the window keeps a 4-bit count for each peer of the WQEs that
+passed the check and have not left, either to the lane queues, where the
+flush completes them with PEER_DOWN, or as failed WQEs. The decoder reports
+each such WQE a cycle after it takes it (``peer_hold_*``) and marks it with
+``s_dec_held``, which travels with it through the FIFO. The leaving WQEs are
+registered before they are counted, and ``peer_held`` is the count's nonzero
+flag ORed with the decoder's report, so a peer stays busy from the cycle
+after its WQE passed the check until the cycle after the WQE reaches the
+lane queue, where the queue's own flag has taken over. A WQE taken after
+the DOWN sees the peer DOWN and is not counted, and traffic to other peers
+never holds a request to leave DOWN back.
 
 Atomics take a 16-bit sequence number in ring order (``m_app_aseq``). An
 atomic waits while 32 atomics are dispatched and not committed;

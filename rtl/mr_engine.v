@@ -123,8 +123,8 @@ module mr_engine #(
   wire                   hw_down_valid;
   wire [            7:0] hw_down_index;
   wire [  NUM_PEERS-1:0] lane_peer_busy;
-  wire                   down_drain;
-  wire [  NUM_PEERS-1:0] peer_busy = lane_peer_busy | {NUM_PEERS{down_drain}};
+  wire [  NUM_PEERS-1:0] peer_held;
+  wire [  NUM_PEERS-1:0] peer_busy = lane_peer_busy | peer_held;
   wire [            7:0] peer_addr_index;
   wire [           47:0] peer_addr_mac;
   wire [           31:0] peer_addr_ip;
@@ -278,7 +278,9 @@ module mr_engine #(
   wire [       7:0] dec_dest;
   wire [      12:0] dec_length;
   wire [       7:0] dec_status;
-  wire [       2:0] dec_in_flight;
+  wire              dec_held;
+  wire              dec_hold_valid;
+  wire [       7:0] dec_hold_index;
   wire              dec_cnt_error;
   wire [       8:0] dec_cnt_bad;
 
@@ -308,7 +310,9 @@ module mr_engine #(
       .m_dec_dest(dec_dest),
       .m_dec_length(dec_length),
       .m_dec_status(dec_status),
-      .in_flight(dec_in_flight),
+      .m_dec_held(dec_held),
+      .peer_hold_valid(dec_hold_valid),
+      .peer_hold_index(dec_hold_index),
       .cnt_wqe_error(dec_cnt_error),
       .cnt_wqe_bad(dec_cnt_bad)
   );
@@ -355,6 +359,7 @@ module mr_engine #(
       .s_dec_dest(dec_dest),
       .s_dec_length(dec_length),
       .s_dec_status(dec_status),
+      .s_dec_held(dec_held),
       .trk_valid(trk_valid),
       .trk_slot(trk_slot),
       .trk_opcode(trk_opcode),
@@ -379,9 +384,9 @@ module mr_engine #(
       .retired_epoch(retired_epoch),
       .retired_count(retired_count),
       .atomic_commit(atomic_commit),
-      .dec_in_flight(dec_in_flight),
-      .peer_down_valid(peer_down_valid),
-      .down_drain(down_drain),
+      .peer_hold_valid(dec_hold_valid),
+      .peer_hold_index(dec_hold_index),
+      .peer_held(peer_held),
       .window_idle(window_idle)
   );
 

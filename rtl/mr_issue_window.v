@@ -1,9 +1,6 @@
 // Issue window: tracking, fence epochs, dispatch
 module mr_issue_window #(
-    // verilator lint_off UNUSEDPARAM
-    // Destinations are range checked by the decoder, so the peer count is not needed here
     parameter integer NUM_PEERS = 32,
-    // verilator lint_on UNUSEDPARAM
     parameter integer SLOT_W = 10
 ) (
     input wire clk,
@@ -19,6 +16,7 @@ module mr_issue_window #(
     input  wire [       7:0] s_dec_dest,
     input  wire [      12:0] s_dec_length,
     input  wire [       7:0] s_dec_status,
+    input  wire              s_dec_held,
 
     // Every accepted WQE, to commit
     output wire              trk_valid,
@@ -52,10 +50,13 @@ module mr_issue_window #(
     // Atomic sequence gate
     input wire atomic_commit,
 
-    // Peers leaving DOWN wait for the WQEs that passed the peer check before it
-    input  wire [2:0] dec_in_flight,
-    input  wire       peer_down_valid,
-    output wire       down_drain,
+    // Peers with a WQE that passed the peer check and has not reached its lane queue
+    input  wire                 peer_hold_valid,
+    // Destinations are range checked by the decoder
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [          7:0] peer_hold_index,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [NUM_PEERS-1:0] peer_held,
 
     output wire window_idle
 );
@@ -64,7 +65,9 @@ module mr_issue_window #(
   localparam integer CNT_W = SLOT_W + 1;
   localparam integer ATOMIC_W = 6;
   localparam [ATOMIC_W-1:0] ATOMIC_LIMIT = MR_ATOMIC_SLOTS[ATOMIC_W-1:0];
-  localparam integer APP_W = SLOT_W + MR_NODE_W + MR_OPC_W + MR_LEN_W + MR_FEPOCH_W + MR_ASEQ_W;
+  localparam integer APP_W = SLOT_W + MR_NODE_W + MR_OPC_W + MR_LEN_W + MR_FEPOCH_W + MR_ASEQ_W + 1;
+  localparam integer PEER_W = (NUM_PEERS > 1) ? $clog2(NUM_PEERS) : 1;
+  localparam integer HELD_W = 4;
   localparam integer APP_ADDR_W = 1;
   localparam integer APP_DEPTH = 2;
 
@@ -194,14 +197,13 @@ module mr_issue_window #(
   // Append queue
   wire [MR_ASEQ_W-1:0] app_aseq = dec_atomic ? aseq_reg : {MR_ASEQ_W{1'b0}};
   wire [APP_W-1:0] dispatch_data = {
-    s_dec_slot, s_dec_dest, s_dec_opcode, s_dec_length, dec_epoch, app_aseq
+    s_dec_slot, s_dec_dest, s_dec_opcode, s_dec_length, dec_epoch, app_aseq, s_dec_held
   };
 
   // Bypass the FIFO while it is empty. m_app_ready comes from registers, so
   // the bypass adds no path back to the decoder.
   wire app_fifo_valid;
   wire app_fifo_push = dec_dispatch && (app_fifo_valid || !m_app_ready);
-  wire app_fifo_pop = app_fifo_valid && m_app_ready;
 
   mr_fifo #(
       .WIDTH (APP_W),
@@ -219,33 +221,52 @@ module mr_issue_window #(
       .count(app_fifo_count)
   );
 
+  wire app_held;
+
   assign m_app_valid = app_fifo_valid || dec_dispatch;
-  assign {m_app_slot, m_app_peer, m_app_opcode, m_app_length, m_app_epoch, m_app_aseq} =
+  assign {m_app_slot, m_app_peer, m_app_opcode, m_app_length, m_app_epoch, m_app_aseq, app_held} =
       app_fifo_valid ? app_fifo_data : dispatch_data;
 
-  // Hold every peer busy after a DOWN until the WQEs held in the decoder and
-  // the FIFO have reached the lane queues, because they passed the peer check
-  // before it. A counted WQE moves to the FIFO count when pushed, since a
-  // failed WQE behind it can leave first.
-  reg [2:0] drain_dec_reg;
-  reg [1:0] drain_app_reg;
-  wire [2:0] drain_dec_base = peer_down_valid ? dec_in_flight : drain_dec_reg;
-  wire [1:0] drain_app_base = peer_down_valid ? app_fifo_count : drain_app_reg;
-  wire drain_dec_leave = dec_accept && (drain_dec_base != 3'd0);
-  wire drain_app_in = drain_dec_leave && app_fifo_push;
-  wire drain_app_out = app_fifo_pop && (drain_app_base != 2'd0);
+  // Count per peer the WQEs that passed the peer check and have not reached
+  // the lane queues, because they keep the peer busy. A WQE leaving the
+  // decoder as failed or leaving for its queue is registered before it is
+  // counted, so each count adds registered terms only. A count is a cycle
+  // late, so the decoder's report of a WQE marks its peer busy directly.
+  reg              leave_done_reg;
+  reg [PEER_W-1:0] leave_done_peer_reg;
+  reg              leave_sent_reg;
+  reg [PEER_W-1:0] leave_sent_peer_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      drain_dec_reg <= 3'd0;
-      drain_app_reg <= 2'd0;
+      leave_done_reg <= 1'b0;
+      leave_sent_reg <= 1'b0;
     end else begin
-      drain_dec_reg <= drain_dec_base - {2'd0, drain_dec_leave};
-      drain_app_reg <= drain_app_base + {1'b0, drain_app_in} - {1'b0, drain_app_out};
+      leave_done_reg <= dec_accept && dec_done && s_dec_held;
+      leave_sent_reg <= m_app_valid && m_app_ready && app_held;
     end
+    leave_done_peer_reg <= s_dec_dest[PEER_W-1:0];
+    leave_sent_peer_reg <= m_app_peer[PEER_W-1:0];
   end
 
-  assign down_drain = peer_down_valid || (drain_dec_reg != 3'd0) || (drain_app_reg != 2'd0);
+  genvar p;
+  generate
+    for (p = 0; p < NUM_PEERS; p = p + 1) begin : g_held
+      wire enter = peer_hold_valid && (peer_hold_index[PEER_W-1:0] == p);
+      wire leave_done = leave_done_reg && (leave_done_peer_reg == p);
+      wire leave_sent = leave_sent_reg && (leave_sent_peer_reg == p);
+      reg [HELD_W-1:0] held_count_reg;
+
+      always @(posedge clk) begin
+        if (rst) held_count_reg <= {HELD_W{1'b0}};
+        else
+          held_count_reg <= held_count_reg + {{(HELD_W - 1) {1'b0}}, enter} -
+              {{(HELD_W - 1) {1'b0}}, leave_done} - {{(HELD_W - 1) {1'b0}}, leave_sent};
+      end
+
+      assign peer_held[p] = enter || (held_count_reg != {HELD_W{1'b0}});
+    end
+  endgenerate
 
   // Epoch status
   assign epoch_cur = epoch_cur_reg;

@@ -605,7 +605,7 @@ module mr_packer #(
       .spare_busy(spare_busy)
   );
 
-  assign peer_tx_busy = nonempty | peer_frames_busy | spare_busy | {NUM_PEERS{append_busy}};
+  assign peer_tx_busy = nonempty | peer_frames_busy | spare_busy;
   assign packer_idle = !append_busy && !(|nonempty) && form_idle && table_empty && !build_busy &&
                        !fetch_busy && !retx_busy && spare_free;
 

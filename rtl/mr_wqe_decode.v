@@ -35,9 +35,11 @@ module mr_wqe_decode #(
     output wire [       7:0] m_dec_dest,
     output wire [      12:0] m_dec_length,
     output wire [       7:0] m_dec_status,
+    output wire              m_dec_held,
 
-    // Accepted WQEs not yet passed on
-    output wire [2:0] in_flight,
+    // A WQE that passed the peer check entered, a cycle late
+    output wire       peer_hold_valid,
+    output wire [7:0] peer_hold_index,
 
     output wire       cnt_wqe_error,
     output wire [8:0] cnt_wqe_bad
@@ -124,7 +126,7 @@ module mr_wqe_decode #(
   wire [4:0] key_right = is_put ? (5'd1 << MR_ACC_LOCAL_READ) : (5'd1 << MR_ACC_LOCAL_WRITE);
 
   // Decoded fields travel through the key check
-  localparam integer FIELDS_W = SLOT_W + 4 + 1 + 3 + 8 + 13;
+  localparam integer FIELDS_W = SLOT_W + 4 + 1 + 3 + 8 + 13 + 1;
   localparam integer DELAY = MR_KEY_CHECK_LATENCY - 1;
   localparam integer DEPTH = 4;
   localparam integer DEPTH_W = 2;
@@ -134,8 +136,10 @@ module mr_wqe_decode #(
   wire in_ready = (in_flight_reg != CREDITS);
   wire load = s_wqe_valid && in_ready;
   wire [2:0] blocks_kept = blocks_in_range ? blocks[2:0] : 3'd1;
+  // A request that passed checks 1 to 8 holds its peer busy until it reaches the lane queue
+  wire peer_held = !is_nop && ((status == MR_ST_OK) || (status == MR_ST_OVER_MTU));
   wire [FIELDS_W-1:0] fields = {
-    s_wqe_slot, opcode, flags[MR_FLAG_FENCE], blocks_kept, dest, length[12:0]
+    s_wqe_slot, opcode, flags[MR_FLAG_FENCE], blocks_kept, dest, length[12:0], peer_held
   };
 
   assign s_wqe_ready = in_ready;
@@ -238,6 +242,16 @@ module mr_wqe_decode #(
     else if (out_fire && !load) in_flight_reg <= in_flight_reg - 1'b1;
   end
 
+  // Report each held WQE as it enters
+  reg       peer_hold_valid_reg;
+  reg [7:0] peer_hold_index_reg;
+
+  always @(posedge clk) begin
+    if (rst) peer_hold_valid_reg <= 1'b0;
+    else peer_hold_valid_reg <= load && peer_held;
+    peer_hold_index_reg <= dest;
+  end
+
   // Error pulses by status
   reg       error_pulse_reg;
   reg [8:0] bad_pulse_reg;
@@ -256,8 +270,9 @@ module mr_wqe_decode #(
 
   assign m_dec_valid = out_valid;
   assign {m_dec_slot, m_dec_opcode, m_dec_fence, m_dec_blocks, m_dec_dest, m_dec_length,
-          m_dec_status} = held_valid ? held_data : result_data;
-  assign in_flight = in_flight_reg;
+          m_dec_held, m_dec_status} = held_valid ? held_data : result_data;
+  assign peer_hold_valid = peer_hold_valid_reg;
+  assign peer_hold_index = peer_hold_index_reg;
   assign cnt_wqe_error = error_pulse_reg;
   assign cnt_wqe_bad = bad_pulse_reg;
 

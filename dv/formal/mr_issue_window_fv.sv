@@ -9,6 +9,7 @@ module mr_issue_window_fv (
     input wire [2:0] s_dec_blocks,
     input wire [7:0] s_dec_dest,
     input wire [7:0] s_dec_status,
+    input wire       s_dec_held,
     input wire       m_app_ready,
     input wire       formed_valid,
     input wire [1:0] formed_epoch,
@@ -17,8 +18,8 @@ module mr_issue_window_fv (
     input wire [1:0] retired_epoch,
     input wire [6:0] retired_count,
     input wire       atomic_commit,
-    input wire [2:0] dec_in_flight,
-    input wire       peer_down_valid
+    input wire       peer_hold_valid,
+    input wire [7:0] peer_hold_index
 );
 
   // Six slot bits is the least that holds a 7-bit record count
@@ -43,7 +44,7 @@ module mr_issue_window_fv (
   wire [       1:0] epoch_cur;
   wire              form_next_ok;
   wire              fence_waiting;
-  wire              down_drain;
+  wire [       1:0] peer_held;
   wire              window_idle;
 
   mr_issue_window #(
@@ -61,6 +62,7 @@ module mr_issue_window_fv (
       .s_dec_dest(s_dec_dest),
       .s_dec_length(13'd64),
       .s_dec_status(s_dec_status),
+      .s_dec_held(s_dec_held),
       .trk_valid(trk_valid),
       .trk_slot(trk_slot),
       .trk_opcode(trk_opcode),
@@ -85,9 +87,9 @@ module mr_issue_window_fv (
       .retired_epoch(retired_epoch),
       .retired_count(retired_count),
       .atomic_commit(atomic_commit),
-      .dec_in_flight(dec_in_flight),
-      .peer_down_valid(peer_down_valid),
-      .down_drain(down_drain),
+      .peer_hold_valid(peer_hold_valid),
+      .peer_hold_index(peer_hold_index),
+      .peer_held(peer_held),
       .window_idle(window_idle)
   );
 
@@ -162,19 +164,40 @@ module mr_issue_window_fv (
 
   always @(*) if (!init && !rst && atomic_commit) assume (atomics_open != 7'd0);
 
-  // Model the dispatched WQEs not yet appended, and those of them held at the last DOWN
+  // Model the dispatched WQEs not yet appended
   wire app_fire = m_app_valid && m_app_ready;
   reg [2:0] app_pending;
-  reg [2:0] app_held;
-  wire [2:0] app_held_base = peer_down_valid ? app_pending : app_held;
+
+  always @(posedge clk) begin
+    if (rst) app_pending <= 3'd0;
+    else app_pending <= app_pending + dispatch - app_fire;
+  end
+
+  // Model per peer the reported WQEs that have not left, as failed or to their queue. Every
+  // leaving WQE was reported, and the decoder holds at most six.
+  reg [3:0] live[0:1];
+  integer q;
 
   always @(posedge clk) begin
     if (rst) begin
-      app_pending <= 3'd0;
-      app_held <= 3'd0;
+      live[0] <= 4'd0;
+      live[1] <= 4'd0;
     end else begin
-      app_pending <= app_pending + dispatch - app_fire;
-      app_held <= app_held_base - (app_fire && app_held_base != 3'd0);
+      for (q = 0; q < 2; q = q + 1)
+        live[q] <= live[q] + (peer_hold_valid && peer_hold_index == q) -
+            (accept && done && s_dec_held && s_dec_dest == q) -
+            (app_fire && dut.app_held && m_app_peer == q);
+    end
+  end
+
+  always @(*) begin
+    if (!init && !rst) begin
+      assume (peer_hold_index < 8'd2 && s_dec_dest < 8'd2);
+      for (q = 0; q < 2; q = q + 1) begin
+        if (peer_hold_valid && peer_hold_index == q) assume (live[q] < 4'd6);
+        assume ((accept && done && s_dec_held && s_dec_dest == q) +
+                (app_fire && dut.app_held && m_app_peer == q) <= live[q]);
+      end
     end
   end
 
@@ -213,7 +236,8 @@ module mr_issue_window_fv (
       end
 
       assert (m_app_valid == (app_pending != 3'd0 || dispatch));
-      if (app_held != 3'd0) assert (down_drain);
+      if (live[0] != 4'd0) assert (peer_held[0]);
+      if (live[1] != 4'd0) assert (peer_held[1]);
 
       assert (trk_valid == prev_accept);
       if (trk_valid) assert (trk_slot == prev_slot);

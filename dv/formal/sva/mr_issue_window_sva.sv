@@ -10,6 +10,8 @@ module mr_issue_window_sva #(
     input logic [       3:0] s_dec_opcode,
     input logic              s_dec_fence,
     input logic [       7:0] s_dec_status,
+    input logic [       7:0] s_dec_dest,
+    input logic              s_dec_held,
     input logic              trk_valid,
     input logic [SLOT_W-1:0] trk_slot,
     input logic [       1:0] epoch_cur,
@@ -22,8 +24,11 @@ module mr_issue_window_sva #(
     input logic              atomic_commit,
     input logic              m_app_valid,
     input logic              m_app_ready,
-    input logic              peer_down_valid,
-    input logic              down_drain,
+    input logic [       7:0] m_app_peer,
+    input logic              app_held,
+    input logic              peer_hold_valid,
+    input logic [       7:0] peer_hold_index,
+    input logic [       1:0] peer_held,
     input logic [  SLOT_W:0] unformed_cur_reg,
     input logic [  SLOT_W:0] unformed_next_reg,
     input logic [  SLOT_W:0] unretired_cur_reg,
@@ -161,21 +166,22 @@ module mr_issue_window_sva #(
     $error("issue window: trk without an accepted WQE");
   end
 
-  // Dispatched WQEs not yet appended, and those of them held at the last DOWN
+  // Dispatched WQEs not yet appended, and per peer the reported WQEs that have not left
   int app_pending;
-  int app_held;
-  int app_held_base;
+  int live[2];
   logic app_fire;
   assign app_fire = m_app_valid && m_app_ready;
-  assign app_held_base = peer_down_valid ? app_pending : app_held;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       app_pending <= 0;
-      app_held <= 0;
+      live <= '{0, 0};
     end else begin
       app_pending <= app_pending + int'(dispatch) - int'(app_fire);
-      app_held <= app_held_base - int'(app_fire && app_held_base != 0);
+      for (int p = 0; p < 2; p++)
+        live[p] <= live[p] + int'(peer_hold_valid && peer_hold_index == p) -
+            int'(accept && done && s_dec_held && s_dec_dest == p) -
+            int'(app_fire && app_held && m_app_peer == p);
     end
   end
 
@@ -187,12 +193,12 @@ module mr_issue_window_sva #(
     $error("issue window: append valid %0b with %0d pending", m_app_valid, app_pending);
   end
 
-  a_down_drain :
-  assert property (app_held != 0 |-> down_drain)
+  a_peer_held :
+  assert property ((live[0] == 0 || peer_held[0]) && (live[1] == 0 || peer_held[1]))
     checks++;
   else begin
     failures++;
-    $error("issue window: %0d WQEs held at a DOWN, peers not busy", app_held);
+    $error("issue window: %0d and %0d WQEs held, busy peers %b", live[0], live[1], peer_held);
   end
 
   // Atomic gate

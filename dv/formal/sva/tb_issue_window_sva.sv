@@ -44,9 +44,14 @@ module tb_issue_window_sva;
   logic [       1:0] retired_epoch;
   logic [       6:0] retired_count;
   logic              atomic_commit;
-  logic [       2:0] dec_in_flight;
-  logic              peer_down_valid;
-  logic              down_drain;
+  logic              s_dec_held;
+  logic              peer_hold_valid;
+  logic [       7:0] peer_hold_index;
+  logic [       1:0] peer_held;
+
+  // Report each held WQE in the cycle it is taken
+  assign peer_hold_valid = s_dec_valid && s_dec_ready && s_dec_held;
+  assign peer_hold_index = s_dec_dest;
   logic              window_idle;
 
   mr_issue_window #(
@@ -77,6 +82,7 @@ module tb_issue_window_sva;
     s_dec_dest   = 8'($urandom_range(1));
     s_dec_length = 13'($urandom_range(1, 4096));
     s_dec_status = (kind < 8) ? 8'h04 : 8'h00;
+    s_dec_held   = (kind >= 18) || ((kind < 8) && ($urandom_range(1) != 0));
     if (kind < 18) s_dec_opcode = 4'd0;
     else if (kind < 45) s_dec_opcode = 4'($urandom_range(3, 4));
     else s_dec_opcode = 4'($urandom_range(1, 2));
@@ -107,8 +113,6 @@ module tb_issue_window_sva;
     end
     atomic_commit = (dut.u_issue_window_sva.atomics_open > 0) && ($urandom_range(99) < commit_pct);
     m_app_ready = ($urandom_range(99) < 70);
-    dec_in_flight = s_dec_valid ? 3'd1 : 3'd0;
-    peer_down_valid = ($urandom_range(99) < 3);
   endtask
 
   // Drive on the falling edge, after the model has settled
@@ -146,8 +150,7 @@ module tb_issue_window_sva;
     retired_valid = 1'b0;
     atomic_commit = 1'b0;
     m_app_ready = 1'b0;
-    dec_in_flight = 3'd0;
-    peer_down_valid = 1'b0;
+    s_dec_held = 1'b0;
     accepted = 0;
     advances = 0;
     peak_atomics = 0;

@@ -51,9 +51,10 @@ module tb_issue_window;
   logic [1:0] retired_epoch;
   logic [6:0] retired_count;
   logic atomic_commit;
-  logic [2:0] dec_in_flight;
-  logic peer_down_valid;
-  logic down_drain;
+  logic s_dec_held;
+  logic peer_hold_valid;
+  logic [7:0] peer_hold_index;
+  logic [31:0] peer_held;
   logic window_idle;
 
   mr_issue_window #(
@@ -71,6 +72,7 @@ module tb_issue_window;
       .s_dec_dest(s_dec_dest),
       .s_dec_length(s_dec_length),
       .s_dec_status(s_dec_status),
+      .s_dec_held(s_dec_held),
       .trk_valid(trk_valid),
       .trk_slot(trk_slot),
       .trk_opcode(trk_opcode),
@@ -95,9 +97,9 @@ module tb_issue_window;
       .retired_epoch(retired_epoch),
       .retired_count(retired_count),
       .atomic_commit(atomic_commit),
-      .dec_in_flight(dec_in_flight),
-      .peer_down_valid(peer_down_valid),
-      .down_drain(down_drain),
+      .peer_hold_valid(peer_hold_valid),
+      .peer_hold_index(peer_hold_index),
+      .peer_held(peer_held),
       .window_idle(window_idle)
   );
 
@@ -113,6 +115,7 @@ module tb_issue_window;
     logic [15:0] aseq;
     bit dispatched;
     bit atomic;
+    bit held;
   } wqe_t;
 
   typedef struct {
@@ -132,8 +135,6 @@ module tb_issue_window;
   int form_pct;
   int retire_pct;
   int flush_pct;
-  int down_pct;
-  bit down_request;
   bit retire_hold;
   bit commit_hold;
   bit phase_running;
@@ -159,9 +160,10 @@ module tb_issue_window;
   int fence_stalls;
   int atomic_stalls;
   int epochs_advanced;
-  logic [SLOT_W-1:0] down_held[$];
-  int downs;
-  int drain_cycles;
+  wqe_t held_live[$];
+  logic [31:0] left_last;
+  logic [31:0] left_now;
+  int busy_cycles;
   int bypassed;
   int checks;
   int errors;
@@ -177,13 +179,23 @@ module tb_issue_window;
     if (!ok) fail(message);
   endfunction
 
-  function automatic void forget_held(logic [SLOT_W-1:0] slot);
-    foreach (down_held[i]) begin
-      if (down_held[i] == slot) begin
-        down_held.delete(i);
+  // Take a WQE out of the held set as it leaves
+  function automatic void forget_held(wqe_t w);
+    if (!w.held) return;
+    left_now[w.dest[4:0]] = 1'b1;
+    foreach (held_live[i]) begin
+      if (held_live[i].slot == w.slot) begin
+        held_live.delete(i);
         return;
       end
     end
+    fail($sformatf("slot %0d left twice", w.slot));
+  endfunction
+
+  // Peers with a held WQE, or one that left in the cycle before
+  function automatic logic [31:0] held_mask();
+    held_mask = left_last;
+    foreach (held_live[i]) held_mask[held_live[i].dest[4:0]] = 1'b1;
   endfunction
 
   function automatic int chance(int percent);
@@ -215,6 +227,7 @@ module tb_issue_window;
     end
     w.dispatched = (w.status == ST_OK) && (w.opcode != OP_NOP);
     w.atomic = w.dispatched && (w.opcode == OP_FADD || w.opcode == OP_CAS);
+    w.held = w.dispatched || (w.status != ST_OK && chance(50));
     w.slot = SLOT_W'(ring_ptr);
     w.epoch = 2'd0;
     w.aseq = 16'd0;
@@ -231,8 +244,7 @@ module tb_issue_window;
     cycle++;
     if (rst) begin
       s_dec_valid   <= 1'b0;
-      dec_in_flight <= 3'd0;
-      peer_down_valid <= 1'b0;
+      peer_hold_valid <= 1'b0;
       formed_valid  <= 1'b0;
       retired_valid <= 1'b0;
       atomic_commit <= 1'b0;
@@ -254,15 +266,10 @@ module tb_issue_window;
                             app_expect.size() == 0 && trk_expect.size() == 0),
           $sformatf("window_idle %0b", window_idle));
 
-      // Busy while a WQE held at the last DOWN has not left
-      check(down_drain == (peer_down_valid || down_held.size() > 0), $sformatf(
-            "down_drain %0b with %0d WQEs held at the last DOWN", down_drain, down_held.size()));
-      if (peer_down_valid) begin
-        downs++;
-        down_held.delete();
-        foreach (app_expect[i]) down_held.push_back(app_expect[i].slot);
-        if (s_dec_valid) down_held.push_back(s_dec_slot);
-      end
+      // Busy exactly the peers of held WQEs, and a cycle more after one leaves
+      check(peer_held == held_mask(), $sformatf(
+            "peer_held %h, expected %h", peer_held, held_mask()));
+      left_now = '0;
 
       // Every accepted WQE reported once, in order
       if (trk_valid) begin
@@ -320,7 +327,7 @@ module tb_issue_window;
         trk_expect.push_back(w);
         accepted++;
         offer_valid = 1'b0;
-        if (!w.dispatched) forget_held(w.slot);
+        if (!w.dispatched) forget_held(w);
         if (bypass_due) begin
           bypassed++;
           check(m_app_valid && m_app_slot == w.slot, $sformatf(
@@ -348,7 +355,7 @@ module tb_issue_window;
               w.aseq
               ));
           appended.push_back(w);
-          forget_held(w.slot);
+          forget_held(w);
         end
       end
       if (formed_valid) unformed[formed_epoch] -= formed_count;
@@ -359,12 +366,18 @@ module tb_issue_window;
         epochs_advanced++;
       end
 
-      // Offer the next WQE
+      left_last = left_now;
+
+      // Offer the next WQE, reporting a held one as the decoder does
+      peer_hold_valid <= 1'b0;
       if (!offer_valid && phase_running && generated < phase_wqes && chance(valid_pct)) begin
         offered = make_wqe();
         ring_ptr += offered.blocks;
         generated++;
         offer_valid = 1'b1;
+        peer_hold_valid <= offered.held;
+        peer_hold_index <= offered.dest;
+        if (offered.held) held_live.push_back(offered);
       end
       s_dec_valid  <= offer_valid;
       s_dec_slot   <= offered.slot;
@@ -374,9 +387,8 @@ module tb_issue_window;
       s_dec_dest   <= offered.dest;
       s_dec_length <= offered.length;
       s_dec_status <= offered.status;
+      s_dec_held   <= offered.held;
       m_app_ready  <= chance(app_ready_pct);
-      dec_in_flight <= offer_valid ? 3'd1 : 3'd0;
-      peer_down_valid <= down_request || chance(down_pct);
 
       // Formation takes queued records of the current epoch, or of the next one once allowed
       formed_valid <= 1'b0;
@@ -458,20 +470,12 @@ module tb_issue_window;
         name, accepted, epochs_advanced, fence_stalls, atomic_stalls);
   endtask
 
-  task automatic send_down();
-    @(negedge clk);
-    down_request = 1'b1;
-    @(posedge clk);
-    @(negedge clk);
-    down_request = 1'b0;
-    $display("phase: DOWN with %0d WQEs held", app_expect.size() + (s_dec_valid ? 1 : 0));
-  endtask
-
+  // Count the cycles in which exactly the peers of held WQEs are busy, and some are not
   task automatic count_busy(int cycles);
-    drain_cycles = 0;
+    busy_cycles = 0;
     repeat (cycles) begin
       @(negedge clk);
-      if (down_drain) drain_cycles++;
+      if (peer_held == held_mask() && peer_held != '0 && peer_held != '1) busy_cycles++;
     end
   endtask
 
@@ -502,9 +506,8 @@ module tb_issue_window;
       unretired[i] = 0;
     end
     phase_running = 1'b0;
-    down_pct      = 0;
-    down_request  = 1'b0;
-    downs         = 0;
+    left_last     = '0;
+    left_now      = '0;
     bypassed      = 0;
     retire_hold   = 1'b0;
     commit_hold   = 1'b0;
@@ -527,11 +530,8 @@ module tb_issue_window;
     form_pct = 60;
     retire_pct = 50;
     flush_pct = 5;
-    down_pct = 3;
     start("random", 800);
     drain("random");
-    check(downs > 0, "random: no DOWN was seen");
-    down_pct = 0;
 
     // Fences back to back, many epochs hold no dispatched request
     fence_pct = 100;
@@ -574,7 +574,7 @@ module tb_issue_window;
     commit_hold = 1'b0;
     drain("atomics");
 
-    // WQEs held at a DOWN keep every peer busy until they reach the lane queues
+    // WQEs waiting for the lane queues keep their own peers busy and no others
     fence_pct = 0;
     nop_pct = 0;
     fail_pct = 0;
@@ -583,33 +583,29 @@ module tb_issue_window;
     app_ready_pct = 0;
     form_pct = 90;
     retire_pct = 90;
-    start("down", 20);
+    start("waiting", 20);
     repeat (20) @(posedge clk);
     check(app_expect.size() == 2 && offer_valid, $sformatf(
-          "down: %0d WQEs in the append FIFO before the DOWN", app_expect.size()));
-    send_down();
+          "waiting: %0d WQEs in the append FIFO", app_expect.size()));
     count_busy(100);
-    check(drain_cycles == 100, $sformatf(
-          "down: busy in %0d of 100 cycles while the held WQEs waited", drain_cycles));
+    check(busy_cycles == 100, $sformatf(
+          "waiting: own peers alone busy in %0d of 100 cycles", busy_cycles));
     app_ready_pct = 100;
-    drain("down");
-    check(!down_drain, "down: still busy after the held WQEs left");
+    drain("waiting");
+    check(peer_held == '0, "waiting: peers still busy after the WQEs left");
 
-    // A failed WQE behind the DOWN leaves first, the held one keeps the peers busy
+    // Failed WQEs pass a waiting one, which keeps its peer busy
     app_ready_pct = 0;
-    start("down_order", 1);
+    start("failed_first", 1);
     repeat (10) @(posedge clk);
     fail_pct = 100;
-    start("down_order", 30);
-    repeat (2) @(posedge clk);
-    send_down();
+    start("failed_first", 30);
     count_busy(100);
-    check(accepted > 20, $sformatf("down_order: %0d failed WQEs passed the held one", accepted));
-    check(drain_cycles == 100, $sformatf(
-          "down_order: busy in %0d of 100 cycles while the held WQE waited", drain_cycles));
+    check(accepted > 20, $sformatf("failed_first: %0d failed WQEs passed the held one", accepted));
+    check(peer_held[app_expect[0].dest[4:0]], "failed_first: the waiting WQE's peer not busy");
     app_ready_pct = 100;
-    drain("down_order");
-    check(!down_drain, "down_order: still busy after the held WQE left");
+    drain("failed_first");
+    check(peer_held == '0, "failed_first: peers still busy after the WQEs left");
     check(bypassed > 0, "no dispatched WQE met an empty append FIFO");
 
     $display("checks: %0d, errors: %0d", checks, errors);

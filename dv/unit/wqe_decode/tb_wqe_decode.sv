@@ -78,7 +78,9 @@ module tb_wqe_decode;
       .m_dec_dest(m_dest),
       .m_dec_length(m_length),
       .m_dec_status(m_status),
-      .in_flight(),
+      .m_dec_held(),
+      .peer_hold_valid(),
+      .peer_hold_index(),
       .cnt_wqe_error(cnt_wqe_error),
       .cnt_wqe_bad(cnt_wqe_bad)
   );
