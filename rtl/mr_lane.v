@@ -307,6 +307,7 @@ module mr_lane #(
   wire                 req_body_last;
 
   wire [NUM_PEERS-1:0] peer_tx_busy;
+  wire [NUM_PEERS-1:0] rx_src_busy;
   wire                 packer_idle;
   wire                 packer_mem_error;
 
@@ -535,7 +536,8 @@ module mr_lane #(
       .cnt_rx_resp(rx_cnt_resp),
       .cnt_rx_ack(rx_cnt_ack),
       .cnt_rx_throttle(rx_cnt_throttle),
-      .cnt_rx_bytes(rx_cnt_bytes)
+      .cnt_rx_bytes(rx_cnt_bytes),
+      .src_busy(rx_src_busy)
   );
 
   // Receive window
@@ -1104,7 +1106,8 @@ module mr_lane #(
   );
 
   // Busy peers and idle
-  assign peer_busy = peer_tx_busy | src_busy | peer_req_busy | peer_resp_busy | peer_answered_busy;
+  assign peer_busy = peer_tx_busy | rx_src_busy | src_busy | peer_req_busy | peer_resp_busy |
+      peer_answered_busy;
   assign lane_idle = packer_idle && rx_idle && responder_idle && atomic_idle && resp_idle && rel_idle &&
       land_idle && tx_idle && port_idle;
 

@@ -73,7 +73,9 @@ module mr_rx_deliver #(
     output wire              m_resp_body_last,
 
     output wire [31:0] cnt_inc,
-    output wire        idle
+    output wire        idle,
+
+    output wire [NUM_PEERS-1:0] src_busy
 );
   `include "mr_defs.vh"
 
@@ -487,8 +489,51 @@ module mr_rx_deliver #(
   assign idle = !cf_valid && !pf_valid && !out_valid_reg && reader_idle && !rd_issued_reg &&
       !rd_pending_reg && !bf_valid;
 
+  // Count each source's REQ frames from the window check until they leave the result queue
+  localparam [NUM_PEERS-1:0] PEER_ONE = {{(NUM_PEERS - 1) {1'b0}}, 1'b1};
+  localparam integer HELD_W = RES_ADDR_W + 1;
+
+  wire [SRC_W-1:0] pf_src_idx = pf_src[SRC_W-1:0];
+  wire [NUM_PEERS-1:0] classify_hot = cls_fire ? PEER_ONE << cf_src_idx : {NUM_PEERS{1'b0}};
+  wire [NUM_PEERS-1:0] leave_hot = cls_pop ? PEER_ONE << pf_src_idx : {NUM_PEERS{1'b0}};
+  reg [NUM_PEERS*HELD_W-1:0] held_count_reg;
+  integer n;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held_count_reg <= {(NUM_PEERS * HELD_W) {1'b0}};
+    end else begin
+      for (n = 0; n < NUM_PEERS; n = n + 1) begin
+        held_count_reg[n*HELD_W+:HELD_W] <= held_count_reg[n*HELD_W+:HELD_W] +
+            {{(HELD_W - 1) {1'b0}}, classify_hot[n]} - {{(HELD_W - 1) {1'b0}}, leave_hot[n]};
+      end
+    end
+  end
+
+  // Keep a source busy while its REQ frames are counted and while a step of its head frame waits
+  // for its ready. A duplicate holds no window entry, and an offered step is taken even after its
+  // source changed, so without this bit the peer could reopen under either. A REQ leaves the count
+  // as it is offered to the responder, whose registered bit rises as this one falls.
+  wire step_wait = (m_ack_valid && !m_ack_ready) || (m_cls_valid && !m_cls_ready) ||
+      (m_rchk_valid && !m_rchk_ready);
+  wire [NUM_PEERS-1:0] wait_hot = step_wait ? PEER_ONE << cf_src_idx : {NUM_PEERS{1'b0}};
+  reg [NUM_PEERS-1:0] src_busy_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      src_busy_reg <= {NUM_PEERS{1'b0}};
+    end else begin
+      for (n = 0; n < NUM_PEERS; n = n + 1) begin
+        src_busy_reg[n] <= (held_count_reg[n*HELD_W+:HELD_W] != {HELD_W{1'b0}}) ||
+            classify_hot[n] || wait_hot[n];
+      end
+    end
+  end
+
+  assign src_busy = src_busy_reg;
+
   // Mark FIFO status unused
-  wire unused_bits = ^{cf_src[7:SRC_W], cls_res_ready, rchk_res_ready, cls_res_count,
-      rchk_res_count, pf_count, bf_ready, cf_ready};
+  wire unused_bits = ^{cf_src[7:SRC_W], pf_src[7:SRC_W], cls_res_ready, rchk_res_ready,
+      cls_res_count, rchk_res_count, pf_count, bf_ready, cf_ready};
 
 endmodule

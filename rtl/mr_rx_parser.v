@@ -93,7 +93,9 @@ module mr_rx_parser #(
     output wire        cnt_rx_resp,
     output wire        cnt_rx_ack,
     output wire        cnt_rx_throttle,
-    output wire [12:0] cnt_rx_bytes
+    output wire [12:0] cnt_rx_bytes,
+
+    output wire [NUM_PEERS-1:0] src_busy
 );
   `include "mr_defs.vh"
 
@@ -373,7 +375,8 @@ module mr_rx_parser #(
       .m_resp_body_data(m_resp_body_data),
       .m_resp_body_last(m_resp_body_last),
       .cnt_inc(deliver_cnt),
-      .idle(deliver_idle)
+      .idle(deliver_idle),
+      .src_busy(src_busy)
   );
 
   // Hold the MAC while the buffer is full
