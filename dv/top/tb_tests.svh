@@ -1174,6 +1174,8 @@ endtask
 
 `include "tb_reopen_held_tests.svh"
 
+`include "tb_reopen_dup_tests.svh"
+
 `include "tb_key_tests.svh"
 `include "tb_rx_corpus_tests.svh"
 `include "tb_remote_key_tests.svh"
@@ -1245,6 +1247,7 @@ task automatic run_test(string name);
       if (!found) run_credit_test(name, found);
       if (!found) run_reopen_test(name, found);
       if (!found) run_reopen_held_test(name, found);
+      if (!found) run_reopen_dup_test(name, found);
       if (!found) run_rx_corpus_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end

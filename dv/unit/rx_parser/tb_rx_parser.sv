@@ -102,6 +102,8 @@ module tb_rx_parser #(
   logic throttle;
   logic rx_idle;
   logic [31:0] cnt_inc;
+  logic [NUM_PEERS-1:0] src_busy;
+  logic [NUM_PEERS-1:0] busy_expect = '0;
 
   // Key table, rights [2] remote read, [3] remote write, [4] remote atomic
   localparam int R_READ = 2;
@@ -217,7 +219,8 @@ module tb_rx_parser #(
       .m_resp_body_last(resp_body_last),
       .throttle(throttle),
       .rx_idle(rx_idle),
-      .cnt_inc(cnt_inc)
+      .cnt_inc(cnt_inc),
+      .src_busy(src_busy)
   );
 
   always #1 clk = ~clk;
@@ -248,6 +251,7 @@ module tb_rx_parser #(
     bit rchk;
     bit key_fail;
     int key_index;
+    bit classified;
   endclass
 
   typedef struct {
@@ -536,6 +540,20 @@ module tb_rx_parser #(
     if (!rst) begin
       for (int i = 0; i < 32; i++) if (cnt_inc[i]) cnt_got[i]++;
 
+      // A source stays busy from a cycle after a step of its frame waits for its ready, or after
+      // its REQ frame was classified, until the frame is offered on the REQ port
+      checks++;
+      if ((busy_expect & ~src_busy) != '0)
+        fail($sformatf("sources %h not marked busy", busy_expect & ~src_busy));
+      busy_expect = '0;
+      if (ack_valid && !ack_ready) busy_expect[ack_peer[4:0]] = 1'b1;
+      if (cls_valid) busy_expect[cls_src[4:0]] = 1'b1;
+      if (rchk_valid && !rchk_ready) busy_expect[rchk_peer[4:0]] = 1'b1;
+      foreach (req_q[i]) begin
+        if (!req_q[i].classified) break;
+        if (i > 0 || !req_valid) busy_expect[req_q[i].data[44][4:0]] = 1'b1;
+      end
+
       if (ack_valid && ack_ready) begin
         if (ack_q.size() == 0) fail("unexpected ACK fields");
         else begin
@@ -555,6 +573,7 @@ module tb_rx_parser #(
         else begin
           frame_t fr;
           fr = cls_q.pop_front();
+          fr.classified = 1'b1;
           checks++;
           if (cls_src !== fr.data[44] || cls_psn !== {fr.data[48], fr.data[49], fr.data[50]})
             fail("classification request fields differ");
@@ -711,6 +730,8 @@ module tb_rx_parser #(
       idle_run = rx_idle ? idle_run + 1 : 0;
     end
     repeat (4) @(posedge clk);
+    checks++;
+    if (src_busy !== '0) fail($sformatf("%s: sources %h busy with the parser idle", name, src_busy));
     checks++;
     if (ack_q.size() || cls_q.size() || rchk_q.size() || req_q.size() || resp_q.size() ||
         req_body_q.size() || resp_body_q.size())
