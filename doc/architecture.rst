@@ -594,12 +594,16 @@ The descriptor of a committed frame carries its epoch. ``mr_rx_deliver``
 compares it with the source's entry at the head of the committed frame
 queue, whose output is a register, so the check adds one 8-bit compare
 behind the peer select and no cycle. A step whose valid is already high
-stays offered until its ready, even when the source changes meanwhile. A
-frame whose window or RESP check has been asked goes on, so that its result
-keeps its frame. Otherwise a stale frame passes the result queue as an ACK,
-which skips its rows. It leaves only in a cycle in which ``mr_rx_check``
-gives no verdict, so that the counters see at most one frame outcome a
-cycle.
+stays offered until its ready, even when the source changes meanwhile. So
+that the source cannot reopen under it, ``src_busy`` marks the source while
+such a step waits, and counts each source's REQ frames from the window check
+until they are offered to the responder, whose ``peer_req_busy`` takes over
+in the cycle the count lets go. The vector is registered and joins the
+lane's ``peer_busy``. A frame whose window or RESP check has been asked goes
+on, so that its result keeps its frame. Otherwise a stale frame passes the
+result queue as an ACK, which skips its rows. It leaves only in a cycle in
+which ``mr_rx_check`` gives no verdict, so that the counters see at most one
+frame outcome a cycle.
 
 ``mr_rx_walk`` reads the body from the first stage of the delay line. It
 sizes every 16-byte granule as if it held a record header (the header and

@@ -332,9 +332,10 @@ becomes quiet. A write of DOWN to a DOWN peer leaves a pending request in
 place. The MAC and IP words have no reset value and must be written before
 the peer is brought UP. A peer is quiet when the requester has no frame
 descriptor for it in the answered state, the responder holds no REQ frame
-from it (accepted or duplicate) that has not completed, no RESP job or RESP
-frame to it is queued or being built, and TX holds no frame or payload read
-for it. A WQE that passed the peer check before the DOWN and has not yet
+from it (accepted or duplicate) that has not completed, the RX path has no
+step of a frame from it offered and not yet taken, no RESP job or RESP frame
+to it is queued or being built, and TX holds no frame or payload read for
+it. A WQE that passed the peer check before the DOWN and has not yet
 reached the peer's queue also keeps the peer from being quiet, so that it
 completes with PEER_DOWN and is never sent in the next session. A pending
 request to leave DOWN is replaced by a later write, and software polls STATE
@@ -931,16 +932,20 @@ When it is full, ``s_axis_rx_tready`` is held low. It drains into memory
 writes alone and never waits on TX.
 
 A frame that passed can wait in the frame buffer while its source goes DOWN
-and UP again, because stored frames do not keep a peer busy. The source is
-therefore checked again before each step that acts on the frame (sending its
-ACK fields, and the window check of a REQ or the RESP check of a RESP). The
+and UP again, because a stored frame keeps its peer busy only once a step
+has been offered (see Peer table). The source is therefore checked again
+before each step that acts on the frame (sending its ACK fields, and the
+window check of a REQ or the RESP check of a RESP). The
 source must still be UP, and the frame's epoch must equal the peer entry's
 current epoch, or the step is skipped. A frame whose window or RESP check is
 skipped, or an ACK frame whose ACK fields are skipped, is dropped with no
 other effect and counted in RX_PEER_DOWN or RX_BAD_EPOCH. Such a frame is
 counted both there and in RX_FRAMES (and in RX_REQ, RX_RESP or RX_ACK). A
 step that has been offered is completed, and a frame whose window or RESP
-check has been asked goes on to the end.
+check has been asked goes on to the end. A REQ frame keeps its source busy
+from its window check until it completes or is dropped, and any frame keeps
+it busy while an offered step waits to be taken, so no step of a frame acts
+after its peer has reopened.
 
 Two ports
 ~~~~~~~~~
