@@ -23,7 +23,7 @@ task automatic test_reopen_dup_stall();
   reopen_bring_up(fadd);
   if (fadd) reset_words(1);
 
-  // Old session: one 64-byte GET or one FADD, its REQ frame kept by the switch
+  // Complete one 64-byte GET or one FADD, its REQ frame kept by the switch
   keep = net.faults.add_rule(0, 1, FT_REQ, SELECT_ANY, 1, 1, SELECT_COPY);
   list.push_back(fadd ? make_fadd(0, 1, atomic_addr(0), 64'd5) : make_get(0, 1, 64, 0, 0));
   post_all(0, list);
@@ -61,7 +61,7 @@ task automatic test_reopen_dup_stall();
         filled
         ));
 
-  // Both ends go DOWN and ask for UP with epoch 2, and node 0's new session starts
+  // Reopen both ends with epoch 2 and start node 0's new session
   down_cycle = net.cycle;
   hosts[1].write_peer(0, PEER_DOWN, 1);
   hosts[0].write_peer(1, PEER_DOWN, 1);
@@ -97,7 +97,7 @@ task automatic test_reopen_dup_stall();
         up_cycle
         ));
 
-  // The new GETs land their own data, and every RESP after the UP answers a new REQ
+  // Check the new GETs' data and every RESP after the UP
   if (fadd) finish_atomic_episode({label, " new session"});
   else finish_episode({label, " new session"});
   hosts[1].cycles(2000);

@@ -540,8 +540,8 @@ module tb_rx_parser #(
     if (!rst) begin
       for (int i = 0; i < 32; i++) if (cnt_inc[i]) cnt_got[i]++;
 
-      // A source stays busy from a cycle after a step of its frame waits for its ready, or after
-      // its REQ frame was classified, until the frame is offered on the REQ port
+      // Check that a source is busy from a cycle after a step of its frame waits for its ready,
+      // or after its REQ frame was classified, until the frame is offered on the REQ port
       checks++;
       if ((busy_expect & ~src_busy) != '0)
         fail($sformatf("sources %h not marked busy", busy_expect & ~src_busy));
@@ -731,7 +731,8 @@ module tb_rx_parser #(
     end
     repeat (4) @(posedge clk);
     checks++;
-    if (src_busy !== '0) fail($sformatf("%s: sources %h busy with the parser idle", name, src_busy));
+    if (src_busy !== '0)
+      fail($sformatf("%s: sources %h busy with the parser idle", name, src_busy));
     checks++;
     if (ack_q.size() || cls_q.size() || rchk_q.size() || req_q.size() || resp_q.size() ||
         req_body_q.size() || resp_body_q.size())
