@@ -280,6 +280,7 @@ module mr_rx_window #(
   reg [NUM_PEERS*MR_SACK_W-1:0] report_sack_reg;
   reg [NUM_PEERS-1:0] stale_reg;
   reg [NUM_PEERS-1:0] ack_stale_reg;
+  reg [NUM_PEERS-1:0] ack_owed_reg;
 
   // Pick a stale source, round robin from the last one taken
   wire report_pick_valid;
@@ -332,14 +333,15 @@ module mr_rx_window #(
   wire [IDX_W-1:0] shift_base = shift_ack_reg[IDX_W-1:0];
   wire [2*WIN-1:0] shift_cpl_twice = {shift_cpl_reg, shift_cpl_reg} >> shift_base;
   wire [2*WIN-1:0] shift_rcv_twice = {shift_rcv_reg, shift_rcv_reg} >> shift_base;
-  wire unused_shift = ^{shift_cpl_twice[2*WIN-1:MR_SACK_W+1], shift_cpl_twice[0],
-      shift_rcv_twice[2*WIN-1:MR_SACK_W]};
+  wire unused_shift = ^{shift_cpl_twice[2*WIN-1:WIN], shift_rcv_twice[2*WIN-1:MR_SACK_W]};
 
   reg mask_valid_reg;
   reg [SRC_W-1:0] mask_src_reg;
   reg [MR_PSN_W-1:0] mask_ack_reg;
   reg [MR_SACK_W:1] mask_done_reg;
   reg [MR_SACK_W-1:0] mask_held_reg;
+  reg mask_far_reg;
+  reg mask_head_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -351,6 +353,8 @@ module mr_rx_window #(
     mask_ack_reg  <= shift_ack_reg;
     mask_done_reg <= shift_cpl_twice[MR_SACK_W:1];
     mask_held_reg <= shift_rcv_twice[MR_SACK_W-1:0];
+    mask_far_reg  <= |shift_cpl_twice[WIN-1:MR_SACK_W+1];
+    mask_head_reg <= shift_cpl_twice[0];
   end
 
   // Mask the completed bits at and above the first blocking PSN. The frame at
@@ -369,6 +373,12 @@ module mr_rx_window #(
 
   wire [MR_SACK_W-1:0] mask_sack = mask_done_reg[MR_SACK_W:1] & ~mask_blocked;
 
+  // Flag a report that leaves out a completed PSN, past the SACK bits or behind a received
+  // frame. One whose frame at the ACK PSN has completed is left alone, because the advance
+  // that follows writes a newer report.
+  wire mask_left_out = !mask_head_reg &&
+      (mask_far_reg || (|(mask_done_reg[MR_SACK_W:1] & mask_blocked)));
+
   // Mark sources whose report misses a change, and write the report
   wire adv_moved = adv_write && (adv_step != 3'd0);
   wire accept_hit = p1_accept && !p1_open_hit;
@@ -380,6 +390,7 @@ module mr_rx_window #(
       report_sack_reg <= {(NUM_PEERS * MR_SACK_W) {1'b0}};
       stale_reg <= {NUM_PEERS{1'b0}};
       ack_stale_reg <= {NUM_PEERS{1'b0}};
+      ack_owed_reg <= {NUM_PEERS{1'b0}};
     end else begin
       for (u = 0; u < NUM_PEERS; u = u + 1) begin
         if (report_pick_onehot[u]) begin
@@ -399,11 +410,16 @@ module mr_rx_window #(
             || (adv_moved && adv_w_src_reg == u[SRC_W-1:0])) begin
           ack_stale_reg[u] <= 1'b1;
         end
+        if (adv_moved && adv_w_src_reg == u[SRC_W-1:0]) ack_owed_reg[u] <= 1'b0;
+        if (mask_valid_reg && mask_src_reg == u[SRC_W-1:0] && mask_left_out) begin
+          ack_owed_reg[u] <= 1'b1;
+        end
         if (peer_open_valid && open_src == u[SRC_W-1:0]) begin
           report_psn_reg[u*MR_PSN_W+:MR_PSN_W] <= OPEN_PSN;
           report_sack_reg[u*MR_SACK_W+:MR_SACK_W] <= {MR_SACK_W{1'b0}};
           stale_reg[u] <= 1'b0;
           ack_stale_reg[u] <= 1'b0;
+          ack_owed_reg[u] <= 1'b0;
         end
       end
     end
@@ -412,7 +428,9 @@ module mr_rx_window #(
   // Hold each ACK request until the report of its source holds every
   // completion and advance. The ACK is built from the report that TX reads
   // afterwards, so an early release would send a stale ACK PSN and lose the
-  // acknowledgment.
+  // acknowledgment. A source whose report left a completed PSN out gets one
+  // more request at its next advance, because the frame that fills the hole
+  // may carry GET or atomic records and raise no request of its own.
   reg [NUM_PEERS-1:0] want_reg;
   reg [NUM_PEERS-1:0] unsettled;
   reg [NUM_PEERS-1:0] release_mask;
@@ -449,6 +467,7 @@ module mr_rx_window #(
       if (release_valid) want_reg[release_src] <= 1'b0;
       if (s_ackreq_valid && ({24'd0, s_ackreq_peer} < NUM_PEERS))
         want_reg[s_ackreq_peer[SRC_W-1:0]] <= 1'b1;
+      if (adv_moved && ack_owed_reg[adv_w_src_reg]) want_reg[adv_w_src_reg] <= 1'b1;
       if (peer_open_valid) want_reg[open_src] <= 1'b0;
       ackreq_valid_reg <= release_valid && !(peer_open_valid && open_src == release_src);
     end

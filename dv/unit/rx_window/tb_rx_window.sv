@@ -70,6 +70,8 @@ module tb_rx_window;
   int unsigned m_ack[NUM_PEERS];
   bit m_rcv[NUM_PEERS][WIN];
   bit m_cpl[NUM_PEERS][WIN];
+  bit m_owed[NUM_PEERS];
+  int extra[256];
 
   int checks = 0;
   int errors = 0;
@@ -90,22 +92,31 @@ module tb_rx_window;
     if (d < WIN && m_rcv[src][idx]) return EXECUTING;
     if (d < WIN) begin
       if (!key_fail) m_rcv[src][idx] = 1'b1;
+      note_left_out(src);
       return ACCEPT;
     end
     if (back >= 1 && back <= WIN) return DUPLICATE;
     return OUT_OF_WINDOW;
   endfunction
 
+  // An advance may raise one ACK request of its own when the source's state left a completed
+  // PSN out of the SACK bits since its last advance
   function automatic void model_complete(int src, int unsigned psn);
     m_cpl[src][psn%WIN] = 1'b1;
+    if (m_cpl[src][m_ack[src]%WIN] && m_owed[src]) begin
+      extra[src]++;
+      m_owed[src] = 1'b0;
+    end
     while (m_cpl[src][m_ack[src]%WIN]) begin
       m_rcv[src][m_ack[src]%WIN] = 1'b0;
       m_cpl[src][m_ack[src]%WIN] = 1'b0;
       m_ack[src] = (m_ack[src] + 1) % PSN_MOD;
     end
+    note_left_out(src);
   endfunction
 
   function automatic void model_open(int src);
+    m_owed[src] = 1'b0;
     m_ack[src] = 0;
     for (int i = 0; i < WIN; i++) begin
       m_rcv[src][i] = 1'b0;
@@ -126,6 +137,14 @@ module tb_rx_window;
       sack[i] = m_cpl[src][idx];
     end
     return sack;
+  endfunction
+
+  // Note a completed PSN that the SACK bits leave out, past them or behind a received frame
+  function automatic void note_left_out(int src);
+    bit [63:0] sack = model_sack(src);
+    for (int i = 1; i < WIN; i++) begin
+      if (m_cpl[src][(m_ack[src]+i)%WIN] && (i > 64 || !sack[i-1])) m_owed[src] = 1'b1;
+    end
   endfunction
 
   function automatic bit model_busy(int src);
@@ -151,9 +170,11 @@ module tb_rx_window;
     end
   end
 
-  // Count ACK requests taken and released, by peer
+  // Count ACK requests taken and released, by peer, and the releases seen by the cycle after
+  // the last request was taken, which cannot stand for that request
   int requested[256];
   int released [256];
+  int mark     [256];
 
   always @(posedge clk) begin
     if (!rst && m_ackreq_valid) released[m_ackreq_peer]++;
@@ -166,11 +187,18 @@ module tb_rx_window;
     requested[src]++;
     @(negedge clk);
     s_ackreq_valid = 1'b0;
+    mark_request(src);
   endtask
 
-  // Wait for the release of a peer's ACK request and check the ACK state that
-  // TX reads in the release cycle against the model
-  task automatic expect_release(int src, int count);
+  // Call at the negedge after the cycle that took a request
+  task automatic mark_request(int src);
+    @(negedge clk);
+    mark[src] = released[src];
+  endtask
+
+  // Wait for a release after the last request of a peer, or after the last mark, and check the
+  // ACK state that TX reads in the release cycle against the model
+  task automatic expect_release(int src);
     bit [63:0] want_sack;
     int unsigned a;
     int waited = 0;
@@ -181,10 +209,10 @@ module tb_rx_window;
     do begin
       @(negedge clk);
       waited++;
-    end while (released[src] < count && waited < 200);
+    end while (released[src] <= mark[src] && waited < 200);
     checks++;
-    if (released[src] != count) begin
-      $error("src %0d: %0d ACK requests released, expected %0d", src, released[src], count);
+    if (released[src] <= mark[src]) begin
+      $error("src %0d: no ACK request released within %0d cycles", src, waited);
       errors++;
     end else if (ack_rd_psn !== a[23:0] || ack_rd_sack !== want_sack) begin
       $error("src %0d ACK request released with ack %06h sack %016h, expected %06h %016h", src,
@@ -494,7 +522,7 @@ module tb_rx_window;
     complete(15, 5, 0);
     check_sack(15, 64'h0);
     ack_request(15);
-    expect_release(15, 1);
+    expect_release(15);
     complete(15, 0, 0);
     complete(15, 3, 0);
     complete(15, 4, 0);
@@ -519,7 +547,7 @@ module tb_rx_window;
     complete(15, 14, 0);
     check_sack(15, 64'h3);
     ack_request(15);
-    expect_release(15, 2);
+    expect_release(15);
     // The lost frame arrives and blocks every bit while it executes
     classify_one(15, 10, ACCEPT);
     check_sack(15, 64'h0);
@@ -547,7 +575,7 @@ module tb_rx_window;
 
     $display("window: ACK requests wait for the ACK state");
     ack_request(20);
-    expect_release(20, 1);
+    expect_release(20);
     s.delete();
     p.delete();
     for (int i = 0; i < 40; i++) begin
@@ -569,7 +597,8 @@ module tb_rx_window;
     @(negedge clk);
     cmp_valid = 1'b0;
     s_ackreq_valid = 1'b0;
-    expect_release(21, 1);
+    mark_request(21);
+    expect_release(21);
 
     $display("window: ACK requests after an advance of less than one step");
     // Request at each cycle after a completion that moves the ACK PSN by
@@ -598,25 +627,71 @@ module tb_rx_window;
       requested[30]++;
       @(negedge clk);
       s_ackreq_valid = 1'b0;
-      expect_release(30, delay + 1);
+      mark_request(30);
+      expect_release(30);
     end
 
     $display("window: ACK requests of several peers and repeated requests");
     for (int q = 22; q < 26; q++) ack_request(q);
-    for (int q = 22; q < 26; q++) expect_release(q, 1);
+    for (int q = 22; q < 26; q++) expect_release(q);
     classify_one(21, 40, ACCEPT);
     complete(21, 40, 0);
+    repeat (20) @(negedge clk);
+    src = released[21];
     ack_request(21);
     ack_request(21);
     repeat (20) @(negedge clk);
     checks++;
-    if (released[21] < 2 || released[21] > 3) begin
-      $error("src 21: %0d ACK requests released after 3 requests", released[21]);
+    if (released[21] - src < 1 || released[21] - src > 2) begin
+      $error("src 21: %0d ACK requests released after 2 requests", released[21] - src);
       errors++;
     end
     classify_one(21, 41, ACCEPT);
     complete(21, 41, 0);
     check_ack(21);
+
+    $display("window: an advance over PSNs that a released ACK left out");
+    // PSN 0 is lost and 1 to 100 complete, so 65 to 100 lie past the SACK bits. The advance
+    // when 0 completes without a request of its own must raise one.
+    s.delete();
+    p.delete();
+    for (int i = 1; i <= 100; i++) begin
+      s.push_back(17);
+      p.push_back(i);
+    end
+    classify_burst(s, p);
+    for (int i = 1; i <= 100; i++) complete(17, i, 0);
+    check_sack(17, 64'hFFFF_FFFF_FFFF_FFFF);
+    ack_request(17);
+    expect_release(17);
+    classify_one(17, 0, ACCEPT);
+    check_sack(17, 64'h0);
+    mark[17] = released[17];
+    complete(17, 0, 0);
+    expect_release(17);
+    checks++;
+    if (m_ack[17] != 101 || released[17] != 2 || extra[17] != 1) begin
+      $error("src 17: ACK PSN %0d, %0d releases, %0d raised by advances, expected 101, 2, 1",
+             m_ack[17], released[17], extra[17]);
+      errors++;
+    end
+
+    // Frames that complete in order leave nothing out, so their advances raise no request
+    s.delete();
+    p.delete();
+    for (int i = 0; i < 12; i++) begin
+      s.push_back(18);
+      p.push_back(i);
+    end
+    classify_burst(s, p);
+    for (int i = 0; i < 12; i++) complete(18, i, i % 3);
+    check_ack(18);
+    repeat (20) @(negedge clk);
+    checks++;
+    if (released[18] != 0 || extra[18] != 0) begin
+      $error("src 18: %0d ACK requests released for frames completed in order", released[18]);
+      errors++;
+    end
 
     $display("window: ACK requests released while peers open");
     // Release a request in cycles where another peer opens
@@ -629,9 +704,10 @@ module tb_rx_window;
     requested[26]++;
     @(negedge clk);
     s_ackreq_valid = 1'b0;
-    repeat (3) @(negedge clk);
+    mark_request(26);
+    repeat (2) @(negedge clk);
     peer_open_valid = 1'b0;
-    expect_release(26, 1);
+    expect_release(26);
 
     // Drop a request whose own peer opens in its release cycle
     @(negedge clk);
@@ -658,8 +734,9 @@ module tb_rx_window;
     repeat (20) @(negedge clk);
     for (int q = 0; q < 256; q++) begin
       checks++;
-      if (released[q] > requested[q] || (q >= NUM_PEERS && released[q] != 0)) begin
-        $error("src %0d: %0d ACK requests released, %0d requested", q, released[q], requested[q]);
+      if (released[q] > requested[q] + extra[q] || (q >= NUM_PEERS && released[q] != 0)) begin
+        $error("src %0d: %0d ACK requests released, %0d requested and %0d raised by advances", q,
+               released[q], requested[q], extra[q]);
         errors++;
       end
     end
