@@ -1177,6 +1177,7 @@ endtask
 `include "tb_key_tests.svh"
 `include "tb_rx_corpus_tests.svh"
 `include "tb_remote_key_tests.svh"
+`include "tb_ack_hole_tests.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1239,6 +1240,7 @@ task automatic run_test(string name);
     "bad_lkey": test_bad_lkey();
     "remote_key": test_remote_key();
     "ooo_complete": test_ooo_complete();
+    "ack_hole": test_ack_hole();
     default: begin
       bit found;
       run_review_test(name, found);
