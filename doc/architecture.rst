@@ -683,6 +683,16 @@ and nothing would send a later one. Accepts do not hold a request, so that
 a source that keeps sending still gets its ACKs. Such an ACK may carry a
 report taken before the latest accepts.
 
+A report can leave a completed PSN out, past the 64 SACK bits or behind a
+received frame that has not completed, and the ACK then released cannot
+cover that frame. The mask stage flags such a report (``ack_owed_reg``), and
+the next advance of its source raises a request of its own. The frame that
+fills the hole may carry GET or atomic records and raise no request, and the
+header of its RESP can be bound before the advance over the run behind it
+ends. A report whose frame at the ACK PSN has completed is not flagged,
+because the advance that follows writes a newer one, so frames that complete
+in order raise no extra requests.
+
 Responder (``mr_responder``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

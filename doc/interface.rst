@@ -613,6 +613,36 @@ frame if an ACK is waiting, otherwise a RESP frame if one is waiting,
 otherwise a REQ frame. A frame that has started is never interrupted, and the
 frames of one class leave in the order they were offered to TX.
 
+The receive window raises the ACK request of a frame with only PUT records
+a set number of cycles after the B handshake of the frame's last write,
+counted from the cycle in which ``bvalid`` and ``bready`` are both high to
+the cycle in which ``ack_req_valid`` of the TX arbiter is high:
+
+=================================  =====================
+Completion of the frame            Cycles
+=================================  =====================
+leaves the ACK PSN where it is     7
+moves the ACK PSN by 1 to 4        10
+moves the ACK PSN by n > 4         10 + 3 ⌊(n − 1) / 4⌋
+=================================  =====================
+
+These counts hold while the windows of other sources do not change. Frames
+complete in the order they were accepted, so the count of a frame starts at
+the latest B handshake of it and of the frames from its source accepted
+before it. An atomic completes one cycle after the B handshake of its write.
+The requests of one source merge when its frames complete close together. A
+frame whose count starts before the count of the frame before it has ended
+can take over that frame's request, which then comes when the later count
+ends.
+
+A frame can lie more than 64 PSNs past a PSN not yet received, or behind a
+received frame that has not completed, where no ACK state can cover it. Its
+request still reaches TX with the state that the window has. Once the ACK
+state of a source has left a completed PSN out in this way, the next advance
+of its ACK PSN raises one more request, whatever records the frame that
+moves it carries. That request is counted as in the table from the last B
+handshake of that frame.
+
 An ACK request reaches TX once the ACK state that the receive window gives
 TX covers the frame that completed at the responder (``ack_req_valid`` of
 the TX arbiter). Count the cycles from that cycle to the cycle in which the
