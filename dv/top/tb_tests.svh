@@ -1187,6 +1187,7 @@ endtask
 `include "tb_remote_key_tests.svh"
 `include "tb_down_tx_tests.svh"
 `include "tb_reset_port_tests.svh"
+`include "tb_ack_hole_tests.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1250,6 +1251,7 @@ task automatic run_test(string name);
     "remote_key": test_remote_key();
     "ooo_complete": test_ooo_complete();
     "down_tx_queued": test_down_tx_queued();
+    "ack_hole": test_ack_hole();
     default: begin
       bit found;
       run_review_test(name, found);
