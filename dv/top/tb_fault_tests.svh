@@ -984,6 +984,7 @@ endtask
 
 // One frame in a hundred lost each way, recovered by retransmission
 task automatic test_fault_drop();
-  // Drop 3% so that a round of about 300 frames always loses some
-  fault_rounds("fault_drop", 30, 0, 0, 0, 1, 400, 100000);
+  // Drop 3% so that a round of about 300 frames always loses some. A run of
+  // timeouts on one peer can take most of 100,000 cycles at RTO 8,192.
+  fault_rounds("fault_drop", 30, 0, 0, 0, 1, 400, 300000);
 endtask
