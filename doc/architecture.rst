@@ -268,7 +268,9 @@ the REQ frame stream.
 * Formation pops the chosen peer's queue one slot a cycle, reads the WQE
   image, and stops before a record that would exceed 64 records, the MTU
   budget of REQ data or of response data, the peer's response credit, or
-  that belongs to another epoch. Records of ``epoch_cur + 1`` are taken only
+  that belongs to another epoch. The first record of a frame is exempt from
+  the MTU budget, which then saturates at zero, so a record validated
+  before MTU was lowered still leaves. Records of ``epoch_cur + 1`` are taken only
   while ``form_next_ok`` is high. Each frame is reported on ``formed_*``
   (its epoch and record count) and pushed to reliability on ``m_frm_*``. The
   frame's PSN is ``m_frm_psn`` in the cycle of the push.

@@ -456,6 +456,9 @@ malformed header never moves the position of the next WQE by more than its
 own BLOCKS field says. When check 4 fails, check 5 onward are not applied. An inline PUT whose LENGTH exceeds 96 fails
 check 4 when BLOCKS is not 1 + ceil(LENGTH/32) and check 5 otherwise.
 
+A WQE that passed check 9 is sent even if MTU is later lowered below it, and
+a new MTU bounds the frames formed after it.
+
 Completion ring and CQE format
 ------------------------------
 
@@ -570,7 +573,10 @@ A RESP frame carries one record for each GET, FADD and CAS record of the REQ
 frame it answers, in the same order, each with the header of its request.
 An ACK frame has no records and is 64 bytes long. The padded data of a REQ
 frame is at most MTU bytes, and so is the padded data of the RESP it will
-cause. A frame holds at most 64 records, so no frame exceeds 5,184 bytes.
+cause. The exception is a first record that passed check 9 before MTU was
+lowered. It may exceed MTU, and it is then the only REQ data (or response
+data) of its frame. A frame holds at most 64 records, so no frame exceeds
+5,184 bytes.
 
 Every frame carries the ACK PSN and SACK bitmap of the sender's receive
 window for the destination, and the THROTTLE flag of the sender's RX buffer.

@@ -149,8 +149,12 @@ module mr_tx_form #(
   // Fit of the presented record
   wire common_ok = sel_nonempty && (nrec_reg != MR_MAX_RECORDS[6:0]) &&
                    ((nrec_reg == 7'd0) || (cur_epoch == frame_epoch_reg));
-  wire budget_ok = (cur_req_units <= mtu_room_reg) && (cur_resp_units <= resp_room_reg) &&
-                   (!cur_resp || credit_room_reg != {CR_W{1'b0}}) &&
+  // Let the first record of a frame past the MTU budget. Check 9 bounded it when it was
+  // validated, and a lower MTU written since would otherwise stall it for ever.
+  wire [9:0] mtu_left = {1'b0, mtu_room_reg} - {1'b0, cur_req_units};
+  wire [9:0] resp_left = {1'b0, resp_room_reg} - {1'b0, cur_resp_units};
+  wire mtu_ok = (nrec_reg == 7'd0) || (!mtu_left[9] && !resp_left[9]);
+  wire budget_ok = mtu_ok && (!cur_resp || credit_room_reg != {CR_W{1'b0}}) &&
                    (need_units <= free_units_reg) &&
                    (cur_is_now || (cur_is_next && form_next_ok && need_units <= held_room_reg));
   wire fit = common_ok && (run_flush_reg || budget_ok);
@@ -251,8 +255,8 @@ module mr_tx_form #(
         nrec_reg <= nrec_reg + 7'd1;
         nresp_reg <= nresp_reg + {6'd0, cur_resp};
         sofar_reg <= sofar_reg + rec_units[8:0];
-        mtu_room_reg <= mtu_room_reg - cur_req_units;
-        resp_room_reg <= resp_room_reg - cur_resp_units;
+        mtu_room_reg <= mtu_left[9] ? 9'd0 : mtu_left[8:0];
+        resp_room_reg <= resp_left[9] ? 9'd0 : resp_left[8:0];
         credit_room_reg <= credit_room_reg - {{(CR_W - 1) {1'b0}}, cur_resp};
       end else if (finish) begin
         state_reg <= S_IDLE;

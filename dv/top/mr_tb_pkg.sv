@@ -1122,6 +1122,7 @@ package mr_tb_pkg;
     function void check_headers(int node, frame f);
       int length = f.b.size();
       int ftype, dst, psn, ack_psn, records, offset, sum, padded_put, padded_get;
+      int first_put, first_get;
       bit [63:0] sack;
       string tag;
       bit ok;
@@ -1179,6 +1180,8 @@ package mr_tb_pkg;
       offset = 64;
       padded_put = 0;
       padded_get = 0;
+      first_put = 0;
+      first_get = 0;
       ok = 1;
       for (int r = 0; r < records && ok; r++) begin
         int op, rlen, bytes, pad_from;
@@ -1208,12 +1211,18 @@ package mr_tb_pkg;
         for (int i = pad_from; i < bytes && offset + 16 + i < length; i++)
         if (f.b[offset+16+i] != 0) ok = 0;
         offset += 16 + bytes;
+        if (r == 0) begin
+          first_put = padded_put;
+          first_get = padded_get;
+        end
       end
       check(ok && offset == length, {tag, ": records walk to the frame end"});
       if (ftype == FT_ACK) check(length == 64 && records == 0 && psn == 0, {tag, ": ACK shape"});
       if (ftype == FT_REQ) begin
         check(records >= 1, {tag, ": REQ carries records"});
-        check(padded_put <= own_mtu[node] && padded_get <= own_mtu[node], {
+        // A first record that passed check 9 under a larger MTU may exceed it, and nothing more
+        check((padded_put <= own_mtu[node] || padded_put == first_put) &&
+                  (padded_get <= own_mtu[node] || padded_get == first_get), {
               tag, ": padded data within MTU"});
       end
       if (!ok || offset != length) return;

@@ -1177,6 +1177,7 @@ endtask
 `include "tb_key_tests.svh"
 `include "tb_rx_corpus_tests.svh"
 `include "tb_remote_key_tests.svh"
+`include "tb_dispatch_tests.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1246,6 +1247,7 @@ task automatic run_test(string name);
       if (!found) run_reopen_test(name, found);
       if (!found) run_reopen_held_test(name, found);
       if (!found) run_rx_corpus_test(name, found);
+      if (!found) run_dispatch_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
