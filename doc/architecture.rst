@@ -264,7 +264,11 @@ the REQ frame stream.
   or ``fence_waiting`` high. DRR with quantum ``cfg_drr_quantum`` picks one.
   ``rel_window_open`` counts a frame from the cycle after its push, so a
   peer is held until then, and a peer never gets more frames than its
-  window allows. The scheduler visits other peers in the meantime.
+  window allows. The peer whose turn it is keeps it across that wait and
+  across picks that formation aborts for payload buffer room
+  (``abort_room``), so the scheduler picks no other peer meanwhile. A round
+  adds to every ready peer's deficit in one cycle, which keeps small quanta
+  from costing a cycle per peer and round.
 * Formation pops the chosen peer's queue one slot a cycle, reads the WQE
   image, and stops before a record that would exceed 64 records, the MTU
   budget of REQ data or of response data, the peer's response credit, or

@@ -142,7 +142,8 @@ Offset   Name            Acc   Reset       Description
 0x0020   UDP_PORT        RW    4791        [15:0] UDP source and destination port
 0x0024   MTU             RW    4096        [12:0] data bytes a frame, 16 to 4096
 0x0028   HOLD            RW    64          [15:0] hold time of a partial frame, cycles
-0x002C   DRR_QUANTUM     RW    4096        [15:0] deficit round robin quantum, bytes
+0x002C   DRR_QUANTUM     RW    4096        [15:0] deficit round robin quantum, bytes,
+                                           0 acts as 1 (see Dispatch and packing)
 0x0030   RTO             RW    65536       [23:0] retransmit timeout, cycles
 0x0034   RETRY_LIMIT     RW    7           [3:0] retransmissions before DOWN
 0x0038   CREDIT_MAX      RW    256         [8:0] credit window maximum, frames
@@ -606,6 +607,20 @@ served by deficit round robin with a quantum of DRR_QUANTUM bytes. A frame
 never holds records of two fence epochs, and never more GET and atomic records
 than the destination's remaining response credit. PUT payload is read from
 LADDR as the frame forms. A frame is sent only when all its data is present.
+
+Each destination has a deficit in bytes, which is one quantum while its queue
+is empty. A ready destination with a positive deficit takes a turn, in order
+of destination number after the last one served, and keeps it while its
+deficit stays positive and it stays ready, also while it waits for room in
+the payload buffer. Every REQ frame takes its length less 64 bytes from the
+deficit of its destination, so the deficit may end a turn below zero by less
+than one frame. When no ready destination has a positive deficit, a round adds
+the quantum to the deficit of every ready destination. A round that leaves
+them all at or below zero is followed by one that adds twice as much, up to
+64 bytes or the quantum if that is larger. A deficit therefore stays between
+−5,119 bytes and the larger of DRR_QUANTUM and 64. Over any interval in which
+two destinations stay ready, the bytes of their REQ frames, less 64 bytes a
+frame, differ by less than two frames of 5,184 bytes plus twice DRR_QUANTUM.
 
 REQ frames take consecutive PSNs per destination, starting at OPEN_PSN when
 the peer goes UP, modulo 2\ :sup:`24`. They leave in PSN order. A destination has at

@@ -232,6 +232,7 @@ module mr_packer #(
   wire [   PEER_W-1:0] close_peer;
   wire [         12:0] close_bytes;
   wire                 abort_valid;
+  wire                 abort_room;
   wire [   PEER_W-1:0] abort_peer;
 
   mr_tx_sched #(
@@ -258,6 +259,7 @@ module mr_packer #(
       .close_peer(close_peer),
       .close_bytes(close_bytes),
       .abort_valid(abort_valid),
+      .abort_room(abort_room),
       .abort_peer(abort_peer)
   );
 
@@ -309,6 +311,7 @@ module mr_packer #(
       .close_peer(close_peer),
       .close_bytes(close_bytes),
       .abort_valid(abort_valid),
+      .abort_room(abort_room),
       .abort_peer(abort_peer),
       .pop_start(pop_start),
       .pop_hold(pop_hold),

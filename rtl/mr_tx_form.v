@@ -29,6 +29,7 @@ module mr_tx_form #(
     output wire [PEER_W-1:0] close_peer,
     output wire [      12:0] close_bytes,
     output wire              abort_valid,
+    output wire              abort_room,
     output wire [PEER_W-1:0] abort_peer,
 
     // Queue pops
@@ -154,9 +155,10 @@ module mr_tx_form #(
   wire [9:0] mtu_left = {1'b0, mtu_room_reg} - {1'b0, cur_req_units};
   wire [9:0] resp_left = {1'b0, resp_room_reg} - {1'b0, cur_resp_units};
   wire mtu_ok = (nrec_reg == 7'd0) || (!mtu_left[9] && !resp_left[9]);
-  wire budget_ok = mtu_ok && (!cur_resp || credit_room_reg != {CR_W{1'b0}}) &&
-                   (need_units <= free_units_reg) &&
-                   (cur_is_now || (cur_is_next && form_next_ok && need_units <= held_room_reg));
+  wire room_ok = need_units <= free_units_reg;
+  wire rest_ok = mtu_ok && (!cur_resp || credit_room_reg != {CR_W{1'b0}}) &&
+                 (cur_is_now || (cur_is_next && form_next_ok && need_units <= held_room_reg));
+  wire budget_ok = rest_ok && room_ok;
   wire fit = common_ok && (run_flush_reg || budget_ok);
 
   wire stall = !run_flush_reg && !rec_room_reg;
@@ -181,6 +183,7 @@ module mr_tx_form #(
   assign close_peer = run_peer_reg;
   assign close_bytes = {sofar_reg, 4'd0};
   assign abort_valid = aborting;
+  assign abort_room = !run_flush_reg && common_ok && rest_ok;
   assign abort_peer = run_peer_reg;
   assign alloc_valid = closing && !run_flush_reg;
 

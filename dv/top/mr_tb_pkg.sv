@@ -1680,6 +1680,7 @@ package mr_tb_pkg;
   bit mem_hold_b[MAX_NODES];
   bit mem_stall_writes[MAX_NODES];
   int mac_tx_ready_pct[MAX_NODES];
+  bit mac_tx_unpaced[MAX_NODES];
   int mac_rx_valid_pct[MAX_NODES];
   bit mac_rx_gate[MAX_NODES];
 

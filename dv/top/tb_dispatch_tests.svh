@@ -55,10 +55,145 @@ task automatic test_mtu_lowered();
   check_counters("mtu_lowered");
 endtask
 
+// Check node 0's REQ frames from index first against deficit round robin while every
+// destination is backlogged: from the first frame of the last destination to start, while each
+// still has a full frame of records to send (totals and fulls give the records of each
+// destination and of its full frame). Bytes are frame lengths less the 64 header bytes. Turns
+// are checked only where every request fills a frame, because only then are the queues known
+// to stay ready.
+function automatic void drr_check(string label, int first, int quantum, int dests[], int totals[],
+                                 int fulls[], bit check_turns);
+  int q = (quantum == 0) ? 1 : quantum;
+  int body_max = MAX_FRAME - 64;
+  int share_most = 2 * MAX_FRAME + 2 * q;
+  int turn_most = ((q > 64) ? q : 64) + 2 * body_max;
+  int turn_least = q - body_max;
+  longint served[] = new[dests.size()];
+  int records[] = new[dests.size()];
+  int started = 0;
+  int turn_dest = -1;
+  longint turn_bytes = 0;
+  longint turn_peak = 0;
+  longint turn_short = -1;
+  longint spread_peak = 0;
+  int frames = 0;
+  int turns = 0;
+  string order = "";
+
+  for (int i = first; i < review_tx[0].size(); i++) begin
+    frame f = review_tx[0][i];
+    int k = -1;
+    longint most, least;
+    foreach (dests[j]) if (is_request(f, dests[j])) k = j;
+    if (k < 0) continue;
+    if (records[k] == 0) started++;
+    records[k] += f.b[62];
+    if (started < dests.size()) continue;
+
+    // Close the turn of the previous destination
+    if (k != turn_dest) begin
+      if (turn_dest >= 0 && (turn_short < 0 || turn_bytes < turn_short)) turn_short = turn_bytes;
+      turn_dest  = k;
+      turn_bytes = 0;
+      turns++;
+    end
+    frames++;
+    turn_bytes += f.b.size() - 64;
+    served[k] += f.b.size() - 64;
+    order = {order, string'(8'("A" + k))};
+    if (turn_bytes > turn_peak) turn_peak = turn_bytes;
+
+    // Compare the bytes served so far
+    most  = served[0];
+    least = served[0];
+    foreach (served[j]) begin
+      if (served[j] > most) most = served[j];
+      if (served[j] < least) least = served[j];
+    end
+    if (most - least > spread_peak) spread_peak = most - least;
+    if (totals[k] - records[k] < fulls[k]) break;
+  end
+  $display("[%0t] %s: %0d frames in %0d turns while backlogged, order %s", $time, label, frames,
+           turns, order);
+  foreach (served[j])
+    $display("[%0t] %s: destination %0d received %0d bytes", $time, label, dests[j], served[j]);
+  check(frames >= 2 * dests.size(), $sformatf("%s: %0d frames while backlogged", label, frames));
+  if (check_turns) begin
+    check(turn_peak <= turn_most, $sformatf(
+          "%s: longest turn %0d bytes, at most %0d", label, turn_peak, turn_most));
+    check(turn_short < 0 || turn_short >= turn_least, $sformatf(
+          "%s: shortest complete turn %0d bytes, at least %0d", label, turn_short, turn_least));
+  end
+  check(spread_peak <= share_most, $sformatf(
+        "%s: byte shares apart by up to %0d, at most %0d", label, spread_peak, share_most));
+endfunction
+
+// Equal 4 KB PUTs to three destinations, posted one destination after the other
+task automatic drr_equal_round(int quantum, int count);
+  string label = $sformatf("drr_share equal frames, DRR_QUANTUM %0d", quantum);
+  int dests[] = '{1, 2, 3};
+  int totals[] = '{count, count, count};
+  int first = review_tx[0].size();
+  wqe list[$];
+  hosts[0].write_reg(REG_DRR_QUANTUM, quantum);
+  foreach (dests[j])
+  for (int i = 0; i < count; i++)
+  list.push_back(make_put(0, dests[j], 4096, 4096 * (i % 3), 4096 * (i % 3)));
+  $display("[%0t] %s: %0d PUTs of 4096 bytes to each of 3 destinations", $time, label, count);
+  post_all(0, list);
+  finish_episode(label);
+  drr_check(label, first, quantum, dests, totals, '{1, 1, 1}, 1);
+endtask
+
+// One 4 KB PUT to A for every 64 PUTs of 16 bytes to B, with TX unpaced and fast memory. B's
+// first two frames are queued ahead of A's PUTs, so that B stays backlogged from the start.
+task automatic drr_mixed_round(int quantum, int groups);
+  string label = $sformatf("drr_share mixed frames, DRR_QUANTUM %0d", quantum);
+  int dests[] = '{1, 2};
+  int totals[] = '{groups, 64 * groups};
+  int first = review_tx[0].size();
+  wqe list[$];
+  hosts[0].write_reg(REG_DRR_QUANTUM, quantum);
+  for (int i = 0; i < 64 * groups; i++) begin
+    if (i == 128)
+      for (int g = 0; g < groups; g++)
+      list.push_back(make_put(0, 1, 4096, 4096 * (g % 3), 4096 * (g % 3)));
+    list.push_back(make_put(0, 2, 16, 16 * (i % 64), 12288 + 16 * (i % 64)));
+  end
+  $display("[%0t] %s: %0d groups of one 4096-byte PUT to node 1 and 64 of 16 bytes to node 2",
+           $time, label, groups);
+  post_all(0, list);
+  finish_episode(label);
+  drr_check(label, first, quantum, dests, totals, '{1, 64}, 0);
+endtask
+
+// Service order and byte shares of backlogged destinations under deficit round robin
+task automatic test_drr_share();
+  int equal_quanta[3] = '{0, 4096, 16384};
+  int mixed_quanta[3] = '{4096, 2048, 256};
+  check(NODES >= 4, "drr_share runs with at least four engines");
+  if (NODES < 4) return;
+  bring_up(10, 10, 4096, 2000);
+  fill_all();
+  review_start();
+  foreach (equal_quanta[i]) drr_equal_round(equal_quanta[i], 12);
+
+  for (int n = 0; n < NODES; n++) begin
+    mem_latency[n] = 4;
+    mem_jitter[n]  = 4;
+  end
+  mac_tx_unpaced[0] = 1;
+  hosts[0].write_reg(REG_HOLD, 64);
+  foreach (mixed_quanta[i]) drr_mixed_round(mixed_quanta[i], 14);
+  mac_tx_unpaced[0] = 0;
+  check_counters("drr_share");
+endtask
+
 task automatic run_dispatch_test(string name, output bit found);
   found = 1;
   case (name)
     "mtu_lowered": test_mtu_lowered();
+    "drr_share": test_drr_share();
     default: found = 0;
   endcase
 endtask

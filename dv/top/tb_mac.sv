@@ -38,6 +38,7 @@ module tb_mac #(
   // TX side
   always @(posedge clk) begin
     if (tx_credit < CREDIT_CAP) tx_credit += RATE_MILLI;
+    if (mac_tx_unpaced[NODE]) tx_credit = CREDIT_CAP;
     if (rst) begin
       if (tx_in_frame) net.cut_frames[NODE]++;
       tx_in_frame = 0;
@@ -77,7 +78,7 @@ module tb_mac #(
           net.on_tx(NODE, tx_frame);
         end
       end
-      tx_tready <= (tx_credit > 0) && chance(mac_tx_ready_pct[NODE]);
+      tx_tready <= (tx_credit > 0 || mac_tx_unpaced[NODE]) && chance(mac_tx_ready_pct[NODE]);
     end
   end
 
