@@ -489,6 +489,9 @@ malformed header never moves the position of the next WQE by more than its
 own BLOCKS field says. When check 4 fails, check 5 onward are not applied. An inline PUT whose LENGTH exceeds 96 fails
 check 4 when BLOCKS is not 1 + ceil(LENGTH/32) and check 5 otherwise.
 
+A WQE that passed check 9 is sent even if MTU is later lowered below it, and
+a new MTU bounds the frames formed after it.
+
 Completion ring and CQE format
 ------------------------------
 
@@ -605,7 +608,10 @@ A requester does not check a RESP's records against its REQ frame. A RESP
 that differs is outside the protocol.
 An ACK frame has no records and is 64 bytes long. The padded data of a REQ
 frame is at most MTU bytes, and so is the padded data of the RESP it will
-cause. A frame holds at most 64 records, so no frame exceeds 5,184 bytes.
+cause. The exception is a first record that passed check 9 before MTU was
+lowered. It may exceed MTU, and it is then the only REQ data (or response
+data) of its frame. A frame holds at most 64 records, so no frame exceeds
+5,184 bytes.
 
 Every frame carries the ACK PSN and SACK bitmap of the sender's receive
 window for the destination, and the THROTTLE flag of the sender's RX buffer.
@@ -631,12 +637,25 @@ submission. A frame is
 formed for a destination when its queue holds 64 records or MTU bytes of
 padded data (or response data), when the oldest queued request has waited
 HOLD cycles, or when a fence is waiting. Destinations that are ready are
-served by deficit round robin with a quantum of DRR_QUANTUM bytes. Each
-frame takes its length less the 64 header bytes from its destination's
-deficit. A frame never holds records of two fence epochs, and never more GET
+served by deficit round robin with a quantum of DRR_QUANTUM bytes (see
+below). A frame never holds records of two fence epochs, and never more GET
 and atomic records than the destination's remaining response credit. PUT
 payload is read from LADDR as the frame forms. A frame is sent only when all
 its data is present.
+
+Each destination has a deficit in bytes, which is one quantum while its queue
+is empty. A ready destination with a positive deficit takes a turn, in order
+of destination number after the last one served, and keeps it while its
+deficit stays positive and it stays ready, also while it waits for room in
+the payload buffer. Every REQ frame takes its length less 64 bytes from the
+deficit of its destination, so the deficit may end a turn below zero by less
+than one frame. When no ready destination has a positive deficit, a round adds
+the quantum to the deficit of every ready destination. A round that leaves
+them all at or below zero is followed by one that adds twice as much, up to
+64 bytes or the quantum if that is larger. A deficit therefore stays between
+−5,119 bytes and the larger of DRR_QUANTUM and 64. Over any interval in which
+two destinations stay ready, the bytes of their REQ frames, less 64 bytes a
+frame, differ by less than two frames of 5,184 bytes plus twice DRR_QUANTUM.
 
 REQ frames take consecutive PSNs per destination, starting at OPEN_PSN when
 the peer goes UP, modulo 2\ :sup:`24`. They leave in PSN order. A destination has at

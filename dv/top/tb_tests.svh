@@ -1188,6 +1188,7 @@ endtask
 `include "tb_down_tx_tests.svh"
 `include "tb_reset_port_tests.svh"
 `include "tb_ack_hole_tests.svh"
+`include "tb_dispatch_tests.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1261,6 +1262,7 @@ task automatic run_test(string name);
       if (!found) run_reopen_dup_test(name, found);
       if (!found) run_rx_corpus_test(name, found);
       if (!found) run_reset_port_test(name, found);
+      if (!found) run_dispatch_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
