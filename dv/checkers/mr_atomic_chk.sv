@@ -177,42 +177,47 @@ module mr_atomic_chk #(
   endfunction
 
   a_lock_hash :
-  assert property (@(posedge clk) disable iff (rst) issue |-> head_hash == word_hash(head_raddr));
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      issue |-> head_hash == word_hash(head_raddr));
 
   // Locks: one holder a hash, granted in arrival order
   a_lock_exclusive :
-  assert property (@(posedge clk) disable iff (rst) !lock_clash);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) !lock_clash);
   a_issue_granted :
-  assert property (@(posedge clk) disable iff (rst) issue && head_granted |-> issue_hash_free);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      issue && head_granted |-> issue_hash_free);
   a_issue_waits :
-  assert property (@(posedge clk) disable iff (rst) issue && !head_granted |-> !issue_hash_free);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      issue && !head_granted |-> !issue_hash_free);
   a_issue_free_context :
-  assert property (@(posedge clk) disable iff (rst) issue |-> !busy[free_ctx]);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) issue |-> !busy[free_ctx]);
   for (genvar c = 0; c < CTXS; c++) begin : g_ctx
     a_grant_oldest :
-    assert property (@(posedge clk) disable iff (rst) grant_hot[c] |-> grant_oldest[c]);
+    assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+        grant_hot[c] |-> grant_oldest[c]);
   end
 
   // A held lock never stops the head while a context is free
   a_head_taken :
-  assert property (@(posedge clk) disable iff (rst) head_valid && busy != '1 |-> issue);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      head_valid && busy != '1 |-> issue);
 
   // One read, at most one write and its B for each atomic
   a_read_once :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
       ar_take |-> busy[ar_ctx] && holds[ar_ctx] && reads[ar_ctx] == 0 &&
       m_rd_araddr == {raddr[ar_ctx][63:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}});
   a_read_data_once :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
       m_rd_rvalid |-> busy[r_ctx] && reads[r_ctx] == 1 && beats[r_ctx] == 0);
   a_write_once :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
       aw_take |-> busy[aw_ctx] && beats[aw_ctx] == 1 && aws[aw_ctx] == 0 &&
       m_wr_awaddr == {raddr[aw_ctx][63:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}});
   a_write_data :
-  assert property (@(posedge clk) disable iff (rst) w_take |-> w_known && w_match);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) w_take |-> w_known && w_match);
   a_b_once :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
       m_wr_bvalid |-> busy[b_ctx] && ws[b_ctx] == 1 && bs[b_ctx] == 0)
   else
     $error(
@@ -223,21 +228,21 @@ module mr_atomic_chk #(
         bs[b_ctx]
     );
   a_finish :
-  assert property (@(posedge clk) disable iff (rst) finish |-> finish_ok);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) finish |-> finish_ok);
 
   // Handshake stability
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
       m_rd_arvalid && !m_rd_arready |=> m_rd_arvalid && $stable(
       {m_rd_araddr, m_rd_arid}
   ));
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
       m_wr_awvalid && !m_wr_awready |=> m_wr_awvalid && $stable(
       {m_wr_awaddr, m_wr_awid}
   ));
   a_w_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
       m_wr_wvalid && !m_wr_wready |=> m_wr_wvalid && $stable(
       {m_wr_wdata, m_wr_wstrb}
   ));
@@ -245,10 +250,10 @@ module mr_atomic_chk #(
   // Atomics of a frame are counted in and out without wrapping
   for (genvar t = 0; t < FRAMES; t++) begin : g_frame
     a_pend_underflow :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || $sampled(rst))
         finish_tag_hot[t] && !push_tag_hot[t] |-> pend_reg[t*7+:7] != 7'd0);
     a_pend_overflow :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || $sampled(rst))
         push_tag_hot[t] && !finish_tag_hot[t] |-> pend_reg[t*7+:7] != 7'h7F);
   end
 

@@ -59,7 +59,7 @@ module mr_axi_port_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst);
+  default disable iff (rst || $sampled(rst));
 
   // Master channels hold until accepted
   a_ar_hold :

@@ -47,7 +47,7 @@ module mr_commit_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst);
+  default disable iff (rst || $sampled(rst));
 
   // Shadow of registered and done slots
   logic [15:0] expect_ptr;

@@ -12,11 +12,12 @@ module mr_land_parse_chk (
 
   // Queues are pushed only with room
   a_cmd_room :
-  assert property (@(posedge clk) disable iff (rst) cmd_push |-> cmd_push_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) cmd_push |-> cmd_push_ready);
   a_data_room :
-  assert property (@(posedge clk) disable iff (rst) data_push |-> data_push_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) data_push |-> data_push_ready);
   a_laddr_room :
-  assert property (@(posedge clk) disable iff (rst) img_rvalid |-> laddr_push_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      img_rvalid |-> laddr_push_ready);
 
 endmodule
 

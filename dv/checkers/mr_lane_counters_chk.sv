@@ -26,38 +26,40 @@ module mr_lane_counters_chk (
 
   // Every accepted or sent frame has exactly one type
   a_rx_one_type :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(rx_type));
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) $onehot0(rx_type));
   a_rx_frames_typed :
-  assert property (@(posedge clk) disable iff (rst) cnt_inc[MR_CNT_RX_FRAMES] == (rx_type != 3'd0));
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      cnt_inc[MR_CNT_RX_FRAMES] == (rx_type != 3'd0));
   a_tx_one_type :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(tx_type));
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) $onehot0(tx_type));
 
   // THROTTLE is counted with its frame
   a_rx_throttle :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     cnt_inc[MR_CNT_RX_THROTTLE] |-> cnt_inc[MR_CNT_RX_FRAMES]);
   a_tx_throttle :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     cnt_inc[MR_CNT_TX_THROTTLE] |-> tx_type != 3'd0);
 
   // Bytes come with their frame, within the frame length limits
   generate
     for (genvar k = 0; k < 3; k++) begin : g_type
       a_tx_bytes :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || $sampled(rst))
         tx_type[k] ? (tx_bytes[k] >= 13'd64 && tx_bytes[k] <= 13'd5184) : tx_bytes[k] == 13'd0);
       a_rx_bytes :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || $sampled(rst))
         rx_type[k] ? (rx_bytes[k] >= 13'd64 && rx_bytes[k] <= 13'd5184) : rx_bytes[k] == 13'd0);
     end
   endgenerate
 
   // Each out-of-range ACK PSN is one bad ACK on one side of the range
   a_bad_psn_side :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     !(cnt_inc[MR_CNT_RX_ACK_UNSENT] && cnt_inc[MR_CNT_RX_ACK_RETIRED]));
   a_bad_psn_counted :
-  assert property (@(posedge clk) disable iff (rst) bad_psn |-> cnt_inc[MR_CNT_RX_BAD_ACK]);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      bad_psn |-> cnt_inc[MR_CNT_RX_BAD_ACK]);
 
   // Count frames handed on to be sent again and frames sent again
   longint unsigned handed;
@@ -75,10 +77,10 @@ module mr_lane_counters_chk (
 
   // A frame is sent again only after it was handed on with one cause
   a_retx_one_cause :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     !(cnt_inc[MR_CNT_RETX_TIMEOUT] && cnt_inc[MR_CNT_RETX_SACK]));
   a_retx_caused :
-  assert property (@(posedge clk) disable iff (rst) resent <= handed);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) resent <= handed);
 
 endmodule
 

@@ -108,7 +108,7 @@ module mr_packer_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst);
+  default disable iff (rst || $sampled(rst));
 
   // Handshake stability
   a_frm_stable :

@@ -38,12 +38,12 @@ module mr_regs_chk #(
 
   // Responses hold until taken
   a_b_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ));
   a_r_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
@@ -52,29 +52,33 @@ module mr_regs_chk #(
 
   // Ready only toward a valid request, and AW with W
   a_aw_with_w :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     s_axil_awready |-> s_axil_awvalid && s_axil_wvalid && s_axil_wready);
   a_ar_valid :
-  assert property (@(posedge clk) disable iff (rst) s_axil_arready |-> s_axil_arvalid);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      s_axil_arready |-> s_axil_arvalid);
 
   // One write and one read outstanding
   a_one_write :
-  assert property (@(posedge clk) disable iff (rst) s_axil_bvalid |-> !s_axil_awready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      s_axil_bvalid |-> !s_axil_awready);
   a_one_read :
-  assert property (@(posedge clk) disable iff (rst) s_axil_rvalid |-> !s_axil_arready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      s_axil_rvalid |-> !s_axil_arready);
   a_okay :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     (s_axil_bvalid |-> s_axil_bresp == 2'b00) and (s_axil_rvalid |-> s_axil_rresp == 2'b00));
 
   // Peer changes pulse one at a time, for a peer in the state it entered
   a_one_pulse :
-  assert property (@(posedge clk) disable iff (rst) !(peer_open_valid && peer_down_valid));
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      !(peer_open_valid && peer_down_valid));
   a_open_state :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     peer_open_valid |-> peer_open_index < NUM_PEERS &&
       peer_state[2*peer_open_index[6:0]+:2] == 2'd1);
   a_down_state :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     peer_down_valid |-> peer_down_index < NUM_PEERS &&
       peer_state[2*peer_down_index[6:0]+:2] == 2'd2);
 
@@ -82,7 +86,8 @@ module mr_regs_chk #(
   generate
     for (genvar p = 0; p < NUM_PEERS; p++) begin : g_peer
       a_state_code :
-      assert property (@(posedge clk) disable iff (rst) peer_state[2*p+:2] != 2'd3);
+      assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+          peer_state[2*p+:2] != 2'd3);
     end
   endgenerate
 

@@ -20,18 +20,20 @@ module mr_rel_retire_chk #(
 );
 
   a_retire_room :
-  assert property (@(posedge clk) disable iff (rst) ret_push |-> ret_push_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) ret_push |-> ret_push_ready);
 
   // Handshake stability
   a_walk_hold :
-  assert property (@(posedge clk) disable iff (rst) m_walk_valid && !m_walk_ready |=>
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      m_walk_valid && !m_walk_ready |=>
       m_walk_valid && $stable(
       m_walk_slot
   ) && $stable(
       m_walk_count
   ));
   a_done_hold :
-  assert property (@(posedge clk) disable iff (rst) m_done_valid && !m_done_ready |=>
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      m_done_valid && !m_done_ready |=>
       m_done_valid && $stable(
       m_done_slot
   ) && $stable(

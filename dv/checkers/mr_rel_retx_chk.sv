@@ -37,7 +37,8 @@ module mr_rel_retx_chk #(
 
   // Handshakes hold until taken
   a_retx_hold :
-  assert property (@(posedge clk) disable iff (rst) m_retx_valid && !m_retx_ready |=>
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      m_retx_valid && !m_retx_ready |=>
       m_retx_valid && $stable(
       m_retx_peer
   ) && $stable(
@@ -48,41 +49,48 @@ module mr_rel_retx_chk #(
       m_retx_count
   ));
   a_exp_hold :
-  assert property (@(posedge clk) disable iff (rst) s_exp_valid && !s_exp_ready |=>
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) s_exp_valid && !s_exp_ready |=>
       s_exp_valid && $stable(
       s_exp_peer
   ));
   a_fast_hold :
-  assert property (@(posedge clk) disable iff (rst) fast_valid && !fast_ready |=> fast_valid);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      fast_valid && !fast_ready |=> fast_valid);
 
   // Queues never overflow, and every read has room for its result
   a_round_room :
-  assert property (@(posedge clk) disable iff (rst) q_push |-> q_push_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) q_push |-> q_push_ready);
   a_out_room :
-  assert property (@(posedge clk) disable iff (rst) out_push |-> out_push_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) out_push |-> out_push_ready);
   a_inflight :
-  assert property (@(posedge clk) disable iff (rst) inflight_reg <= 3'd4 &&
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) inflight_reg <= 3'd4 &&
       !(res_valid && inflight_reg == 3'd0 && !rd_grant));
 
   a_retx_peer :
-  assert property (@(posedge clk) disable iff (rst) m_retx_valid |-> m_retx_peer < NUM_PEERS);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      m_retx_valid |-> m_retx_peer < NUM_PEERS);
 
   // A peer waits for an arm or a disarm, never both
   a_deadline_one :
-  assert property (@(posedge clk) disable iff (rst) (arm_pend_reg & disarm_pend_reg) == '0);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      (arm_pend_reg & disarm_pend_reg) == '0);
 
   a_down_pulse :
-  assert property (@(posedge clk) disable iff (rst) hw_down_valid |=> !hw_down_valid);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      hw_down_valid |=> !hw_down_valid);
 
   // A probe neither raises the retry count nor takes its peer down
   a_probe_no_retry :
-  assert property (@(posedge clk) disable iff (rst) res_valid && res_probe |-> !retry_inc);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      res_valid && res_probe |-> !retry_inc);
   a_probe_flag_room :
-  assert property (@(posedge clk) disable iff (rst) rd_grant |-> probe_flag_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) rd_grant |-> probe_flag_ready);
   a_probe_flag_held :
-  assert property (@(posedge clk) disable iff (rst) res_valid |-> probe_flag_valid);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      res_valid |-> probe_flag_valid);
   a_probe_no_down :
-  assert property (@(posedge clk) disable iff (rst) exp_valid_reg && exp_probe_reg |=>
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      exp_valid_reg && exp_probe_reg |=>
       !hw_down_valid);
 
 endmodule

@@ -32,34 +32,37 @@ module mr_rel_ring_chk #(
 
   // Descriptor moves: open to answered or retired, answered to retired, retired to free
   a_state_move :
-  assert property (@(posedge clk) disable iff (rst) dq_write |->
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) dq_write |->
       (dq_state == ST_OPEN && dq_new_state != ST_OPEN) ||
       (dq_state == ST_ANSWERED && (dq_new_state == ST_RETIRED || dq_new_state == ST_FREE)) ||
       (dq_state == ST_RETIRED && dq_new_state == ST_FREE));
 
   // A retire leaves open or answered, so no frame retires twice
   a_retire_once :
-  assert property (@(posedge clk) disable iff (rst) (dq_write && !rchk_answer && dq_new_state != ST_FREE)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      (dq_write && !rchk_answer && dq_new_state != ST_FREE)
       |-> dq_state inside {ST_OPEN, ST_ANSWERED});
 
   a_one_writer :
-  assert property (@(posedge clk) disable iff (rst) !(frm_to_ring && dq_valid));
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) !(frm_to_ring && dq_valid));
 
   a_land_room :
-  assert property (@(posedge clk) disable iff (rst) land_done_valid |-> land_push_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      land_done_valid |-> land_push_ready);
 
   // Base never passes next and at most 256 frames are outstanding
   genvar p;
   generate
     for (p = 0; p < NUM_PEERS; p = p + 1) begin : g_peer
       a_out_bound :
-      assert property (@(posedge clk) disable iff (rst) out_flat[p*OUT_W+:OUT_W] <= 256);
+      assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+          out_flat[p*OUT_W+:OUT_W] <= 256);
       a_answered_bound :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || $sampled(rst))
           answered_flat[p*OUT_W+:OUT_W] <= out_flat[p*OUT_W+:OUT_W]);
       // The sent PSN stays between the base and the next PSN
       a_sent_bound :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || $sampled(rst))
           sent_out_flat[p*24+:24] <= 24'(out_flat[p*OUT_W+:OUT_W]));
     end
   endgenerate
@@ -72,15 +75,18 @@ module mr_rel_ring_chk #(
   assign dq_sent_offset = dq_sent_psn - dq_base_psn;
 
   a_retire_below_sent :
-  assert property (@(posedge clk) disable iff (rst) (ack_retire || land_retire) |->
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) (ack_retire || land_retire) |->
       dq_offset < dq_sent_offset);
   a_answer_below_sent :
-  assert property (@(posedge clk) disable iff (rst) rchk_answer |-> dq_offset < dq_sent_offset);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      rchk_answer |-> dq_offset < dq_sent_offset);
   a_retx_below_sent :
-  assert property (@(posedge clk) disable iff (rst) retx_res_send |-> dq_offset < dq_sent_offset);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      retx_res_send |-> dq_offset < dq_sent_offset);
 
   a_land_underflow :
-  assert property (@(posedge clk) disable iff (rst) land_retire |-> dq_state == ST_ANSWERED);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      land_retire |-> dq_state == ST_ANSWERED);
 
 endmodule
 

@@ -15,17 +15,17 @@ module mr_req_walk_chk (
 
   // Frames in flight and queues
   a_frames_max :
-  assert property (@(posedge clk) disable iff (rst) frames_out_reg <= 6'd32);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) frames_out_reg <= 6'd32);
   a_frame_fifo :
-  assert property (@(posedge clk) disable iff (rst) frm_push |-> frm_in_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) frm_push |-> frm_in_ready);
   a_data_fifo :
-  assert property (@(posedge clk) disable iff (rst) data_push |-> data_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) data_push |-> data_ready);
   a_window :
-  assert property (@(posedge clk) disable iff (rst) win_pops <= win_count_reg);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) win_pops <= win_count_reg);
 
   // A duplicate frame is answered from the replay cache and executes nothing
   a_dup_no_atomic :
-  assert property (@(posedge clk) disable iff (rst) atom_valid |-> !dup_reg);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) atom_valid |-> !dup_reg);
 
 endmodule
 

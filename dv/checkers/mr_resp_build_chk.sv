@@ -28,24 +28,26 @@ module mr_resp_build_chk #(
 
   // Handshake stability
   a_frame_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
       m_frame_valid && !m_frame_ready |=> m_frame_valid &&
       $stable(
       {m_frame_peer, m_frame_psn, m_frame_records, m_frame_bytes}
   ));
   a_body_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
       m_body_valid && !m_body_ready |=> m_body_valid && $stable(
       {m_body_data, m_body_last}
   ));
 
   // A body beat read from the buffer always finds room in the body FIFO
   a_body_room :
-  assert property (@(posedge clk) disable iff (rst) rd_pending_reg |-> body_fifo_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      rd_pending_reg |-> body_fifo_ready);
 
   // An original job always finds room, because its records are within the credit
   a_job_room :
-  assert property (@(posedge clk) disable iff (rst) s_job_valid && !s_job_dup |-> s_job_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      s_job_valid && !s_job_dup |-> s_job_ready);
 
   // A job marks its peer busy from the second cycle after it is taken until
   // its built frame is sent or the job is dropped
@@ -69,7 +71,7 @@ module mr_resp_build_chk #(
 
   for (genvar p = 0; p < NUM_PEERS; p++) begin : g_job_busy
     a_job_busy :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || $sampled(rst))
         jobs_held[p] > (job_taken_q && job_peer_q == p) |-> peer_resp_busy[p])
     else $error("peer %0d not busy with %0d RESP jobs held", p, jobs_held[p]);
   end

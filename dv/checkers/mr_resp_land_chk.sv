@@ -30,7 +30,8 @@ module mr_resp_land_chk #(
 
   // Handshake stability
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (rst) m_wr_awvalid && !m_wr_awready |=>
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      m_wr_awvalid && !m_wr_awready |=>
       m_wr_awvalid && $stable(
       m_wr_awaddr
   ) && $stable(
@@ -39,7 +40,7 @@ module mr_resp_land_chk #(
       m_wr_awid
   ));
   a_w_hold :
-  assert property (@(posedge clk) disable iff (rst) m_wr_wvalid && !m_wr_wready |=>
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) m_wr_wvalid && !m_wr_wready |=>
       m_wr_wvalid && $stable(
       m_wr_wdata
   ) && $stable(
@@ -48,28 +49,30 @@ module mr_resp_land_chk #(
       m_wr_wlast
   ));
   a_img_hold :
-  assert property (@(posedge clk) disable iff (rst) m_img_valid && !m_img_ready |=>
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) m_img_valid && !m_img_ready |=>
       m_img_valid && $stable(
       m_img_slot
   ));
 
   // Bursts are aligned, at most 64 beats and inside one 4 KB page
   a_aw_shape :
-  assert property (@(posedge clk) disable iff (rst) m_wr_awvalid |->
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) m_wr_awvalid |->
       m_wr_awaddr[5:0] == 6'd0 && m_wr_awlen <= 8'd63 &&
       ({6'd0, m_wr_awaddr[11:6]} + m_wr_awlen) <= 12'd63);
 
   // Queues are pushed only with room
   a_result_room :
-  assert property (@(posedge clk) disable iff (rst) res_push |-> res_push_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) res_push |-> res_push_ready);
   a_aw_room :
-  assert property (@(posedge clk) disable iff (rst) awq_push |-> awq_push_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) awq_push |-> awq_push_ready);
   a_frame_room :
-  assert property (@(posedge clk) disable iff (rst) frame_push |-> frame_push_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      frame_push |-> frame_push_ready);
 
   // A B response always has an outstanding burst of its frame
   a_b_known :
-  assert property (@(posedge clk) disable iff (rst) b_fire |-> outstanding_flat[b_seq*8+:8] != 8'd0);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      b_fire |-> outstanding_flat[b_seq*8+:8] != 8'd0);
 
   // W beats of each burst match its AW, in AW order
   int lengths[$];

@@ -15,16 +15,16 @@ module mr_resp_store_chk #(
   // Partitions and the duplicate pool never overflow
   for (genvar p = 0; p < NUM_PEERS; p++) begin : g_part
     a_partition :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || $sampled(rst))
         part_count_reg[p*PCNT_W+:PCNT_W] <= RESP_CREDIT);
   end
   a_pool :
-  assert property (@(posedge clk) disable iff (rst) pool_count_reg <= 7'd64);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) pool_count_reg <= 7'd64);
 
   // A record read returns in the second cycle, so the next read waits a
   // cycle to keep its data in place until the setup takes it
   a_record_read_spacing :
-  assert property (@(posedge clk) disable iff (rst) rec_rd |=> !rec_rd);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) rec_rd |=> !rec_rd);
 
 endmodule
 

@@ -32,7 +32,7 @@ module mr_responder_chk #(
 
   // Handshake stability
   property hold_until_ready(logic valid, logic ready, logic [127:0] payload);
-    @(posedge clk) disable iff (rst) valid && !ready |=> valid && $stable(
+    @(posedge clk) disable iff (rst || $sampled(rst)) valid && !ready |=> valid && $stable(
         payload
     );
   endproperty
@@ -56,16 +56,18 @@ module mr_responder_chk #(
   // shows busy until the builder takes it
   localparam int PEER_W = $clog2(NUM_PEERS);
   a_job_peer_busy :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
       m_job_valid |-> peer_req_busy[m_job_peer[PEER_W-1:0]]);
 
   // Burst rules
   a_aw_aligned :
-  assert property (@(posedge clk) disable iff (rst) m_wr_awvalid |-> m_wr_awaddr[5:0] == 6'd0);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      m_wr_awvalid |-> m_wr_awaddr[5:0] == 6'd0);
   a_aw_len :
-  assert property (@(posedge clk) disable iff (rst) m_wr_awvalid |-> m_wr_awlen <= 8'd63);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      m_wr_awvalid |-> m_wr_awlen <= 8'd63);
   a_aw_page :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
       m_wr_awvalid |-> ({1'b0, m_wr_awaddr[11:6]} + {1'b0, m_wr_awlen[5:0]}) <= 7'd63);
 
   // W beats of each burst equal AWLEN + 1

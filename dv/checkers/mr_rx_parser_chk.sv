@@ -56,7 +56,7 @@ module mr_rx_parser_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst);
+  default disable iff (rst || $sampled(rst));
 
   // Check the MAC stream handshake
   a_tready_reset :

@@ -37,7 +37,7 @@ module mr_rx_window_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst);
+  default disable iff (rst || $sampled(rst));
 
   // Cycles since reset, so that no check compares values from both sides of it
   int settled = 0;

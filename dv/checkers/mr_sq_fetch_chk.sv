@@ -38,7 +38,7 @@ module mr_sq_fetch_chk #(
 
   // AR holds until accepted
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     m_rd_arvalid && !m_rd_arready |=> m_rd_arvalid && $stable(
       m_rd_araddr
   ) && $stable(
@@ -47,32 +47,34 @@ module mr_sq_fetch_chk #(
 
   // Bursts are beat aligned and stay inside a 4 KB page
   a_ar_page :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     m_rd_arvalid |-> (m_rd_araddr % BEAT_BYTES == 0) &&
       ((m_rd_araddr >> 12) == ((m_rd_araddr + (m_rd_arlen + 1) * BEAT_BYTES - 1) >> 12)));
 
   // Never fetch beyond head plus ring size
   a_ar_window :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     m_rd_arvalid && m_rd_arready && ar_current |->
       (16'(ar_end - sq_head) <= (17'd1 << cfg_sq_size_log2)));
 
   // Every beat belongs to a burst, and RLAST marks its end
   a_r_desc :
-  assert property (@(posedge clk) disable iff (rst) m_rd_rvalid && m_rd_rready |-> desc_valid);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      m_rd_rvalid && m_rd_rready |-> desc_valid);
   a_r_last :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     m_rd_rvalid && m_rd_rready && desc_valid |-> m_rd_rlast == beat_last);
 
   // Header queues are never pushed when full, and reservations stay in range
   a_lane_space :
-  assert property (@(posedge clk) disable iff (rst) (lane_push & ~lane_ready) == '0);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      (lane_push & ~lane_ready) == '0);
   a_reserved :
-  assert property (@(posedge clk) disable iff (rst) reserved <= 7'd64);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) reserved <= 7'd64);
 
   // Header holds until taken
   a_wqe_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     m_wqe_valid && !m_wqe_ready |=> m_wqe_valid && $stable(
       m_wqe_slot
   ) && $stable(
@@ -100,7 +102,7 @@ module mr_sq_fetch_chk #(
   endfunction
 
   a_wqe_written :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     m_wqe_valid |-> !wqe_written(
       cfg_sq_size_log2, m_wqe_slot, m_wqe_header[16+:8], img_wr_valid, img_wr_slot, img_wr_block_en
   ));

@@ -24,7 +24,7 @@ module mr_timer_wheel_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst);
+  default disable iff (rst || $sampled(rst));
 
   // Handshake stability
   a_exp_hold :

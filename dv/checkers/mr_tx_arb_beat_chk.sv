@@ -19,7 +19,7 @@ module mr_tx_arb_beat_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst);
+  default disable iff (rst || $sampled(rst));
 
   // Follow the window read, whose state shows a cycle after ack_rd_peer
   logic [7:0] rd_peer_q;

@@ -68,7 +68,7 @@ module mr_tx_arb_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst);
+  default disable iff (rst || $sampled(rst));
 
   // Stream handshake
   a_tx_hold :

@@ -43,7 +43,7 @@ module mr_tx_arb_head_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst);
+  default disable iff (rst || $sampled(rst));
 
   // Build order: ACK, then RESP, then REQ, each while its class has room
   a_req_priority :

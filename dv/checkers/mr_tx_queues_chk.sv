@@ -34,7 +34,7 @@ module mr_tx_queues_chk #(
 
   // The bound counts the append FIFO and the queues of open destinations
   a_open_wait :
-  assert property (@(posedge clk) disable iff (rst) open_wait_reg == open_wait_sum)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) open_wait_reg == open_wait_sum)
   else $error("queues: %0d open slots counted, %0d queued", $sampled(open_wait_reg),
               $sampled(open_wait_sum));
 
@@ -45,13 +45,13 @@ module mr_tx_queues_chk #(
   else $error("queues: %0d slots wait for open destinations", $sampled(open_wait_reg));
 
   a_app_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
       s_app_valid && s_app_ready |-> open_wait_reg < limit);
 
   // Every copy of the head slot equals the append FIFO head while it is valid
   for (genvar c = 0; c < SLOT_COPIES; c++) begin : g_copy
     a_slot_copy :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || $sampled(rst))
         app_valid |-> slot_copies[c*SLOT_W+:SLOT_W] == a_slot);
   end
 

@@ -23,27 +23,27 @@ module mr_wqe_decode_chk #(
 
   // Output holds until taken
   a_dec_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     m_dec_valid && !m_dec_ready |=> m_dec_valid && $stable(
       {m_dec_slot, m_dec_opcode, m_dec_fence, m_dec_blocks, m_dec_dest, m_dec_length, m_dec_status}
   ));
 
   // Block count is always 1 to 4
   a_dec_blocks :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
     m_dec_valid |-> (m_dec_blocks >= 3'd1) && (m_dec_blocks <= 3'd4));
 
   // Full rate: an empty pipeline never refuses a header
   a_dec_ready :
-  assert property (@(posedge clk) disable iff (rst) !m_dec_valid |-> s_wqe_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) !m_dec_valid |-> s_wqe_ready);
 
   // Every result that waits finds room in the FIFO
   a_dec_room :
-  assert property (@(posedge clk) disable iff (rst) result_push |-> result_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) result_push |-> result_ready);
 
   // One status pulse a failing WQE, and the total follows them
   a_dec_bad_pulse :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) $onehot0(
       cnt_wqe_bad
   ) && (cnt_wqe_error == (cnt_wqe_bad != 9'd0)));
 

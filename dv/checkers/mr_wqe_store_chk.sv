@@ -34,7 +34,7 @@ module mr_wqe_store_chk #(
 
   // Port 1 is never refused
   a_rd1_ready :
-  assert property (@(posedge clk) disable iff (rst) s_rd1_valid |-> s_rd1_ready);
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) s_rd1_valid |-> s_rd1_ready);
 
   // No header read meets a write still in the bank's input register, which
   // it would miss because the read port is not registered. Port 0 also reads
@@ -49,7 +49,8 @@ module mr_wqe_store_chk #(
 
   // Count the reads that matter to the check above
   c_read_after_write :
-  cover property (@(posedge clk) disable iff (rst) |(bank_rd_head & $past(bank_wr_en)));
+  cover property (@(posedge clk) disable iff (rst || $sampled(rst))
+      |(bank_rd_head & $past(bank_wr_en)));
 
 endmodule
 

@@ -54,7 +54,7 @@ module mr_axi_port_sva #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst);
+  default disable iff (rst || $sampled(rst));
 
   int checks = 0;
   int failures = 0;

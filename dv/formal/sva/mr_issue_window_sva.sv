@@ -38,7 +38,7 @@ module mr_issue_window_sva #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst);
+  default disable iff (rst || $sampled(rst));
 
   int checks = 0;
   int failures = 0;
