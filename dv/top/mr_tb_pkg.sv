@@ -372,6 +372,8 @@ package mr_tb_pkg;
     int rkey;
     bit rkey_chosen;
     bit remote_refused;
+    // An MTU lowered while the WQE waited for the decoder may fail it with OVER_MTU
+    bit optional;
     int lkey;
     longint unsigned raddr;
     longint unsigned laddr;
@@ -968,10 +970,18 @@ package mr_tb_pkg;
     endfunction
 
     function void resolve_wqe(int node, wqe w);
+      if (w.optional) return;
       if (pending[node].exists(w.epoch) && pending[node][w.epoch] > 0) begin
         pending[node][w.epoch]--;
         if (pending[node][w.epoch] == 0) cleared_at[node][w.epoch] = cycle;
       end
+    endfunction
+
+    // A WQE that the decoder may fail no longer holds a fence, and leaves no gap in its
+    // destination's records when it is not sent
+    function void make_optional(int node, wqe w);
+      resolve_wqe(node, w);
+      w.optional = 1;
     endfunction
 
     // Software put a peer DOWN: its unanswered requests no longer hold a fence
@@ -1275,6 +1285,7 @@ package mr_tb_pkg;
             w = c;
             break;
           end
+          if (c.optional) continue;
           if (!lenient[node][dst]) begin
             check(0, $sformatf(
                   "%s: record %0d (op %0d len %0d raddr %h slot %0d) is not the next WQE (%s)",
