@@ -1174,6 +1174,8 @@ endtask
 
 `include "tb_reopen_held_tests.svh"
 
+`include "tb_reconfig_tests.svh"
+
 `include "tb_key_tests.svh"
 `include "tb_rx_corpus_tests.svh"
 `include "tb_remote_key_tests.svh"
@@ -1239,6 +1241,7 @@ task automatic run_test(string name);
     "bad_lkey": test_bad_lkey();
     "remote_key": test_remote_key();
     "ooo_complete": test_ooo_complete();
+    "reconfig_mix": test_reconfig_mix();
     default: begin
       bit found;
       run_review_test(name, found);
