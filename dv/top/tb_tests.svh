@@ -1181,6 +1181,7 @@ endtask
 `include "tb_reopen_held_tests.svh"
 
 `include "tb_reopen_dup_tests.svh"
+`include "tb_reconfig_tests.svh"
 
 `include "tb_key_tests.svh"
 `include "tb_rx_corpus_tests.svh"
@@ -1253,6 +1254,7 @@ task automatic run_test(string name);
     "ooo_complete": test_ooo_complete();
     "down_tx_queued": test_down_tx_queued();
     "ack_hole": test_ack_hole();
+    "reconfig_mix": test_reconfig_mix();
     default: begin
       bit found;
       run_review_test(name, found);
