@@ -397,6 +397,7 @@ package mr_host_pkg;
             "node %0d CQE %0d phase word %h, expected phase %0d", node, index, entry[127:96], phase
             ));
       if (w.sends() && w.given_up()) net.resolve_wqe(node, w);
+      if (w.status_seen == ST_RETRY_EXCEEDED) peer_sessions.given_up(node, w.dest);
       finished.push_back(w);
     endtask
 

@@ -1659,9 +1659,203 @@ package mr_tb_pkg;
     endfunction
   endclass
 
+  //--------------------------------------------------------------------------
+  // Sessions of each engine as its own ports show them: the REQ frames it may
+  // still start after software closes a session, and the ACK PSN it owes each
+  // peer engine once the bench is at rest
+  //--------------------------------------------------------------------------
+
+  // Cycles from the W handshake of a DOWN or DISABLED write to an UP peer after which no REQ
+  // frame of the closed session may start on TX
+  localparam int TX_DOWN_CYCLES = 4;
+
+  // Cycles without a frame on any link or a memory access after which every ACK is due. The
+  // longest internal path is an ACK PSN walk of 256 frames and an ACK wait of 85 cycles.
+  localparam int REST_CYCLES = 1000;
+
+  class peer_watch;
+    // Peer table shadows
+    bit [47:0] mac[MAX_NODES][NUM_PEERS];
+    bit [31:0] ip[MAX_NODES][NUM_PEERS];
+
+    // Session known open at each engine (-1 none) and the cycle it was seen, an UP write not yet
+    // seen to take effect, and the last DOWN or DISABLED write (-1 none)
+    int open_epoch[MAX_NODES][NUM_PEERS];
+    longint opened_at[MAX_NODES][NUM_PEERS];
+    int pending_epoch[MAX_NODES][NUM_PEERS];
+    longint closed_at[MAX_NODES][NUM_PEERS];
+    bit disabled[MAX_NODES][NUM_PEERS];
+
+    // REQ frames of the open session that the engine takes and must execute, by PSN, with
+    // whether they hold PUT records only, and the ACK PSN of its last frame to the peer
+    bit put_only[MAX_NODES][NUM_PEERS][int];
+    int last_ack[MAX_NODES][NUM_PEERS];
+    longint last_ack_at[MAX_NODES][NUM_PEERS];
+    int reported[MAX_NODES][NUM_PEERS];
+
+    int late_requests;
+    int rest_checks;
+    int rest_failures;
+    int reset_accesses;
+    int reset_access_open[MAX_NODES];
+
+    function new();
+      for (int n = 0; n < MAX_NODES; n++) node_reset(n);
+    endfunction
+
+    function void close(int node, int peer);
+      open_epoch[node][peer] = -1;
+      put_only[node][peer].delete();
+      last_ack_at[node][peer] = -1;
+      reported[node][peer] = -1;
+    endfunction
+
+    function void open(int node, int peer, int epoch, longint cycle);
+      if (open_epoch[node][peer] == epoch) return;
+      close(node, peer);
+      open_epoch[node][peer] = epoch;
+      opened_at[node][peer] = cycle;
+      if (pending_epoch[node][peer] == epoch) pending_epoch[node][peer] = -1;
+    endfunction
+
+    // Reset leaves every peer DISABLED
+    function void node_reset(int node);
+      for (int p = 0; p < NUM_PEERS; p++) begin
+        close(node, p);
+        pending_epoch[node][p] = -1;
+        closed_at[node][p] = -1;
+        disabled[node][p] = 1;
+      end
+    endfunction
+
+    // A register write whose address and data the engine took
+    function void written(int node, int addr, bit [31:0] data, longint cycle);
+      int peer = (addr - REG_PEERS) >> 4;
+      int state = data[1:0];
+      int epoch = data[15:8];
+      if (addr < REG_PEERS || addr >= REG_PEERS + 16 * NUM_PEERS) return;
+      case (addr & 'hF)
+        4: mac[node][peer][31:0] = data;
+        8: mac[node][peer][47:32] = data[15:0];
+        12: ip[node][peer] = data;
+        default: begin
+          if (state == PEER_UP && disabled[node][peer]) begin
+            disabled[node][peer] = 0;
+            open(node, peer, epoch, cycle);
+          end else if (state == PEER_UP && open_epoch[node][peer] != epoch)
+            pending_epoch[node][peer] = epoch;
+          else if ((state == PEER_DOWN || state == PEER_DISABLED) && !disabled[node][peer]) begin
+            // A DOWN to a peer that is still DOWN leaves its UP request pending
+            if (state == PEER_DISABLED) pending_epoch[node][peer] = -1;
+            closed_at[node][peer] = cycle;
+            close(node, peer);
+          end
+        end
+      endcase
+    endfunction
+
+    // A STATE read shows the entry at some cycle before its data returned
+    function void state_read(int node, int addr, bit [31:0] data, longint cycle);
+      int peer = (addr - REG_PEERS) >> 4;
+      if (addr < REG_PEERS || addr >= REG_PEERS + 16 * NUM_PEERS || (addr & 'hF) != 0) return;
+      if (data[1:0] == PEER_UP) open(node, peer, data[15:8], cycle);
+      else close(node, peer);
+    endfunction
+
+    // The engine took a destination DOWN at the retry limit
+    function void given_up(int node, int peer);
+      if (peer < NUM_PEERS) close(node, peer);
+    endfunction
+
+    // The first beat of a frame is presented on TX for the first time
+    function void presented(int node, bit [47:0] dst_mac, bit [31:0] dst_ip, int frame_type,
+                            int epoch, longint cycle);
+      for (int p = 0; p < NUM_PEERS; p++) begin
+        if (mac[node][p] != dst_mac || ip[node][p] != dst_ip) continue;
+        if (pending_epoch[node][p] == epoch) open(node, p, epoch, cycle);
+        if (frame_type != FT_REQ) continue;
+        if (open_epoch[node][p] >= 0 && epoch != open_epoch[node][p]) begin
+          late_requests++;
+          check(0, $sformatf(
+                "node %0d starts a REQ frame of epoch %0d to peer %0d at cycle %0d, after epoch %0d opened at cycle %0d",
+                node, epoch, p, cycle, open_epoch[node][p], opened_at[node][p]));
+        end else if (open_epoch[node][p] < 0 && closed_at[node][p] >= 0 &&
+                     cycle >= closed_at[node][p] + TX_DOWN_CYCLES) begin
+          late_requests++;
+          check(0, $sformatf(
+                "node %0d starts a REQ frame of epoch %0d to peer %0d at cycle %0d, %0d cycles after software closed the session",
+                node, epoch, p, cycle, cycle - closed_at[node][p]));
+        end
+      end
+    endfunction
+
+    // The first beat of a frame to a peer left, carrying the ACK PSN of the engine's window
+    function void sent(int node, int dst, int epoch, int ack_psn, longint cycle);
+      if (dst >= NUM_PEERS || open_epoch[node][dst] != epoch) return;
+      last_ack[node][dst] = ack_psn;
+      last_ack_at[node][dst] = cycle;
+    endfunction
+
+    // A frame taken whole by an engine's RX port. Only a REQ frame that the engine must execute
+    // is noted: one the switch carried from a peer engine, without the bad-FCS flag, in the
+    // session open at the receiver, and with every record passing the receiver's key table.
+    // Frames put on a port past the switch may be malformed, and a frame that arrives before
+    // the session is seen open may meet the entry still DOWN, so neither is noted.
+    function void received(int node, frame f, longint cycle);
+      int source, psn, offset;
+      bit only_puts = 1;
+      if (f.b.size() < 64 || f.bad_fcs || !f.switched || f.frame_type() != FT_REQ) return;
+      source = f.b[44];
+      if (source >= MAX_NODES || f.b[45] != node || !engine_keys_known[node]) return;
+      if (open_epoch[node][source] != f.b[46] || opened_at[node][source] >= cycle) return;
+      psn = f.field(48, 3);
+      offset = 64;
+      for (int r = 0; r < f.b[62]; r++) begin
+        int op, length;
+        if (offset + 16 > f.b.size()) return;
+        op = f.b[offset] >> 4;
+        length = (f.field(offset, 2) & 12'hFFF) + 1;
+        if (!rkey_passes(op, f.field(offset + 2, 2), f.field64(offset + 8), length,
+                         engine_keys[node]))
+          return;
+        if (op != OP_PUT) only_puts = 0;
+        offset += 16 + (op == OP_PUT ? round16(length) : ((op == OP_FADD || op == OP_CAS) ? 16 : 0));
+      end
+      put_only[node][source][psn] = only_puts;
+    endfunction
+
+    // With the bench at rest, the last frame that each engine sent to a peer engine, both ends
+    // UP in one epoch, must carry an ACK PSN past every PUT-only frame that it took in an
+    // unbroken run from that ACK PSN. A run that ends in GET or atomic frames may stop short,
+    // because those are answered by their RESP, whose header can predate their completion.
+    function void check_rest(int nodes, int open_psn, longint cycle);
+      rest_checks++;
+      for (int e = 0; e < nodes; e++)
+      for (int p = 0; p < nodes; p++) begin
+        int epoch = open_epoch[e][p];
+        int psn;
+        if (p == e || epoch < 0 || open_epoch[p][e] != epoch) continue;
+        psn = last_ack_at[e][p] >= 0 ? last_ack[e][p] : open_psn;
+        for (int k = 0; k < 256 && put_only[e][p].exists(psn); k++) begin
+          if (put_only[e][p][psn] && reported[e][p] != psn) begin
+            reported[e][p] = psn;
+            rest_failures++;
+            check(0, $sformatf(
+                  "node %0d at rest at cycle %0d: took PUT frame psn %0d of node %0d in epoch %0d, but its last frame to node %0d carries ACK PSN %0d%s",
+                  e, cycle, psn, p, epoch, p,
+                  last_ack_at[e][p] >= 0 ? last_ack[e][p] : open_psn,
+                  last_ack_at[e][p] >= 0 ? $sformatf(" (cycle %0d)", last_ack_at[e][p]) : " (no frame sent)"));
+          end
+          psn = (psn + 1) & 24'hFF_FFFF;
+        end
+      end
+    endfunction
+  endclass
+
   // Bench-wide state shared by the modules and the host models
   fabric net = new();
   session_watch sessions = new();
+  peer_watch peer_sessions = new();
   sparse_mem memories[MAX_NODES];
 
   // Memory and MAC knobs per node

@@ -99,6 +99,7 @@ module tb_mac #(
         if (rx_offset >= rx_frame.b.size()) begin
           automatic int rx_type = rx_frame.frame_type();
           net.rx_delivered[NODE]++;
+          peer_sessions.received(NODE, rx_frame, net.cycle);
           if (rx_frame.b.size() >= 64 && rx_type >= FT_REQ && rx_type <= FT_ACK) begin
             net.rx_typed[NODE][rx_type]++;
             net.rx_bytes[NODE][rx_type] += rx_frame.b.size();

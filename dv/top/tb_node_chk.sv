@@ -47,6 +47,8 @@ module tb_node_chk #(
     input logic         axil_awvalid,
     input logic [ 31:0] axil_wdata,
     input logic         axil_wvalid,
+    input logic [ 15:0] axil_araddr,
+    input logic         axil_arvalid,
     input logic [511:0] rx_tdata,
     input logic         rx_tvalid,
     input logic         rx_tlast,
@@ -54,9 +56,9 @@ module tb_node_chk #(
 );
   import mr_tb_pkg::*;
 
-  // Outputs quiet in reset and in the first cycle after it
+  // Outputs quiet in reset and in the first cycle after it, from the first cycle of the run
   a_reset_quiet :
-  assert property (@(posedge clk) checking && (rst || $past(
+  assert property (@(posedge clk) (rst || $past(
       rst
   )) |-> !axil_awready && !axil_wready && !axil_arready && !axil_bvalid && !axil_rvalid &&
       !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_bready && !m_axi_rready &&
@@ -155,12 +157,67 @@ module tb_node_chk #(
     $error("node %0d TX beat dropped before ready", NODE);
   end
 
+  // Follow a register access that the master presents in reset or in the cycle after, and
+  // holds, until its response. An access taken before a reset starts is abandoned by it.
+  bit rst_last;
+  bit held_write;
+  bit held_read;
+  bit held_aw_done;
+  bit held_w_done;
+  bit held_ar_done;
+
+  always @(posedge clk) begin
+    if (rst && !rst_last) begin
+      if (held_aw_done || held_w_done) held_write = 0;
+      if (held_ar_done) held_read = 0;
+    end
+    if ((rst || rst_last) && !held_write && (axil_awvalid || axil_wvalid)) begin
+      held_write   = 1;
+      held_aw_done = 0;
+      held_w_done  = 0;
+    end
+    if ((rst || rst_last) && !held_read && axil_arvalid) begin
+      held_read = 1;
+      held_ar_done = 0;
+    end
+
+    if (held_write) begin
+      if (axil_awvalid && axil_awready) held_aw_done = 1;
+      if (axil_wvalid && axil_wready) held_w_done = 1;
+      if (!held_aw_done && !axil_awvalid || !held_w_done && !axil_wvalid) begin
+        check(0, $sformatf("node %0d write held across reset dropped by the master", NODE));
+        held_write = 0;
+      end else if (held_aw_done && held_w_done && axil_bvalid && axil_bready && !rst) begin
+        held_write = 0;
+        peer_sessions.reset_accesses++;
+        $display("[%0d] node %0d write presented in reset completes", net.cycle, NODE);
+      end
+    end
+
+    if (held_read) begin
+      if (axil_arvalid && axil_arready) held_ar_done = 1;
+      if (!held_ar_done && !axil_arvalid) begin
+        check(0, $sformatf("node %0d read held across reset dropped by the master", NODE));
+        held_read = 0;
+      end else if (held_ar_done && axil_rvalid && axil_rready && !rst) begin
+        held_read = 0;
+        peer_sessions.reset_accesses++;
+        $display("[%0d] node %0d read presented in reset completes", net.cycle, NODE);
+      end
+    end
+
+    peer_sessions.reset_access_open[NODE] = held_write + held_read;
+    rst_last = rst;
+  end
+
   // Follow the session of each peer and the REQ PSNs delivered, and check the ACK PSN and SACK
   // bitmap of every frame sent against them
   logic [15:0] write_addr;
   logic [31:0] write_data;
   bit          write_addr_seen;
   bit          write_data_seen;
+  logic [15:0] read_addr;
+  bit          tx_waiting;
   bit          tx_in_frame;
   bit          rx_in_frame;
   bit          rx_request;
@@ -173,8 +230,10 @@ module tb_node_chk #(
     if (rst) begin
       if (ran) net.note_fault($sformatf("node %0d is reset", NODE));
       sessions.node_reset(NODE);
+      peer_sessions.node_reset(NODE);
       write_addr_seen = 0;
       write_data_seen = 0;
+      tx_waiting = 0;
       tx_in_frame = 0;
       rx_in_frame = 0;
     end else begin
@@ -190,6 +249,7 @@ module tb_node_chk #(
         write_data_seen = 1;
       end
       if (write_addr_seen && write_data_seen) begin
+        peer_sessions.written(NODE, write_addr, write_data, net.cycle);
         if (write_addr >= REG_PEERS && write_addr < REG_PEERS + 16 * NUM_PEERS &&
             write_addr[3:0] == 0)
           sessions.state_written(NODE, (write_addr - REG_PEERS) >> 4, write_data[1:0],
@@ -206,8 +266,29 @@ module tb_node_chk #(
         write_data_seen = 0;
       end
 
+      // Catch STATE reads
+      if (axil_arvalid && axil_arready) read_addr = axil_araddr;
+      if (axil_rvalid && axil_rready) peer_sessions.state_read(NODE, read_addr, axil_rdata, net.cycle);
+
+      // Note the first cycle in which each frame is presented
+      if (tx_tvalid && !tx_in_frame && !tx_waiting && checking)
+        peer_sessions.presented(NODE, {
+                                tx_tdata[0+:8],
+                                tx_tdata[8+:8],
+                                tx_tdata[16+:8],
+                                tx_tdata[24+:8],
+                                tx_tdata[32+:8],
+                                tx_tdata[40+:8]
+                                }, {
+                                tx_tdata[30*8+:8], tx_tdata[31*8+:8], tx_tdata[32*8+:8], tx_tdata[33*8+:8]
+                                }, tx_tdata[42*8+:4], tx_tdata[46*8+:8], net.cycle);
+      tx_waiting = tx_tvalid && !tx_in_frame && !tx_tready;
+
       // Check the header of each frame as its first beat leaves
       if (tx_tvalid && tx_tready) begin
+        if (!tx_in_frame && checking)
+          peer_sessions.sent(NODE, tx_tdata[45*8+:8], tx_tdata[46*8+:8], {
+                             tx_tdata[51*8+:8], tx_tdata[52*8+:8], tx_tdata[53*8+:8]}, net.cycle);
         if (!tx_in_frame && checking && tx_tkeep == {64{1'b1}})
           sessions.sent(NODE, tx_tdata[45*8+:8], tx_tdata[42*8+:4], tx_tdata[46*8+:8], {
                         tx_tdata[48*8+:8], tx_tdata[49*8+:8], tx_tdata[50*8+:8]}, {

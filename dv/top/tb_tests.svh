@@ -356,6 +356,42 @@ task automatic release_reset_with_read(int node, output bit [31:0] data);
   hosts[node].lock.put();
 endtask
 
+// Assert reset for one cycle while a HOLD write is presented, which must land after it. The
+// write is driven here rather than by the host, so that a write lost in reset ends the wait.
+task automatic pulse_reset_with_write(int node, bit [31:0] value);
+  virtual mr_node_if port = vifs[node];
+  bit aw_done = 0;
+  bit w_done = 0;
+  bit b_done = 0;
+  hosts[node].lock.get();
+  @(posedge clk);
+  port.drive_rst(1);
+  port.drive_awaddr(REG_HOLD);
+  port.drive_awvalid(1);
+  port.drive_wdata(value);
+  port.drive_wstrb(4'hF);
+  port.drive_wvalid(1);
+  @(posedge clk);
+  port.drive_rst(0);
+  port.drive_bready(1);
+  for (int i = 0; i < 200 && !b_done; i++) begin
+    @(negedge clk);
+    b_done = aw_done && w_done && port.bvalid;
+    if (port.awvalid && port.awready) aw_done = 1;
+    if (port.wvalid && port.wready) w_done = 1;
+    @(posedge clk);
+    if (aw_done) port.drive_awvalid(0);
+    if (w_done) port.drive_wvalid(0);
+  end
+  port.drive_awvalid(0);
+  port.drive_wvalid(0);
+  port.drive_bready(0);
+  hosts[node].lock.put();
+  $display("[%0t] reset_node: write presented in a one-cycle reset of node %0d, response %0d",
+           $time, node, b_done);
+  hosts[node].expect_reg(REG_HOLD, value, 32'hFFFF, "written across a one-cycle reset");
+endtask
+
 // Mark the WQEs of a reset engine that never got a CQE
 function automatic void lose_unfinished(int node);
   for (int i = hosts[node].cq_count; i < hosts[node].posted.size(); i++) begin
@@ -713,6 +749,7 @@ endtask
 // Reset each engine alone in mid-traffic, then bring both ends up again
 task automatic test_reset_node();
   int peer_epoch = 1;
+  pulse_reset_with_write(0, 200);
   bring_up();
   fill_all();
   for (int victim = 1; victim >= 0; victim--) begin

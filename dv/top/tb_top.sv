@@ -20,6 +20,19 @@ module tb_top;
 
   always @(posedge clk) net.cycle++;
 
+  // Count the cycles without a frame on any link or a memory access, and check the ACKs owed
+  // once they reach REST_CYCLES
+  logic [NODES-1:0] node_busy;
+  int quiet_cycles;
+
+  always @(posedge clk) begin
+    automatic bit busy = node_busy != 0;
+    for (int n = 0; n < NODES; n++) if (mem_open[n] != 0) busy = 1;
+    quiet_cycles = busy ? 0 : quiet_cycles + 1;
+    if (checking && quiet_cycles == REST_CYCLES)
+      peer_sessions.check_rest(NODES, net.open_psn, net.cycle);
+  end
+
   for (genvar i = 0; i < NODES; i++) begin : g_node
     mr_node_if port_if (clk);
 
@@ -66,6 +79,9 @@ module tb_top;
     wire         rst = port_if.rst;
 
     initial vifs[i] = port_if;
+
+    assign node_busy[i] = tx_tvalid || rx_tvalid || m_axi_awvalid || m_axi_wvalid ||
+        m_axi_arvalid || m_axi_bvalid || m_axi_rvalid;
 
     // Open the sessions at OPEN_PSN. The netlist has no parameter and opens them at 0.
 `ifdef MR_GATE_LEVEL
@@ -242,6 +258,8 @@ module tb_top;
         .axil_awvalid(port_if.awvalid),
         .axil_wdata(port_if.wdata),
         .axil_wvalid(port_if.wvalid),
+        .axil_araddr(port_if.araddr),
+        .axil_arvalid(port_if.arvalid),
         .rx_tdata(rx_tdata),
         .rx_tvalid(rx_tvalid),
         .rx_tlast(rx_tlast),
@@ -336,6 +354,17 @@ module tb_top;
 
     for (int n = 0; n < NODES; n++) if (hosts[n].cq_running) hosts[n].stop_service();
     check_lossless();
+
+    // Bring the bench to rest, so that the ACK check sees the final state
+    begin
+      automatic longint unsigned deadline = net.cycle + 20 * REST_CYCLES;
+      while (quiet_cycles < REST_CYCLES && net.cycle < deadline) @(posedge clk);
+      check(quiet_cycles >= REST_CYCLES, $sformatf(
+            "bench at rest at the end of the test (quiet for %0d cycles)", quiet_cycles));
+    end
+    for (int n = 0; n < NODES; n++)
+      check(peer_sessions.reset_access_open[n] == 0, $sformatf(
+            "node %0d register access held across reset completed", n));
     net.close_captures();
     if ($test$plusargs("CAPTURE_CHECK")) check_captures(capture_dir, test);
     if (net.open_psn != 0)
@@ -344,6 +373,10 @@ module tb_top;
              net.fence_violations);
     $display("[%0t] ACK state of %0d frames checked against delivered PSNs, %0d with SACK bits",
              $time, sessions.frames_checked, sessions.sack_frames_checked);
+    $display(
+        "[%0t] %0d rest checks of the ACKs owed, %0d failed; %0d late REQ frames; %0d register accesses held across reset",
+        $time, peer_sessions.rest_checks, peer_sessions.rest_failures,
+        peer_sessions.late_requests, peer_sessions.reset_accesses);
     if (errors_seen == 0 && checks_run > 0) $display("TEST PASSED");
     else $error("test %s failed", test);
     $finish;
