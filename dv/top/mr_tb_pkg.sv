@@ -275,6 +275,7 @@ package mr_tb_pkg;
     longint unsigned t_first;
     longint unsigned t_last;
     bit switched;
+    bit crafted;
 
     // A copy is not marked as switched, so that a test that feeds it to a MAC is seen
     function frame copy();
@@ -951,6 +952,7 @@ package mr_tb_pkg;
 
     // Queue a frame for an RX port behind the switch frames already waiting there
     function void inject(int node, frame f);
+      f.crafted = 1;
       rx_queue[node].push_back(f);
       injected[node]++;
     endfunction
@@ -1694,6 +1696,8 @@ package mr_tb_pkg;
     int reported[MAX_NODES][NUM_PEERS];
 
     int late_requests;
+    int frames_taken;
+    int pairs_checked;
     int rest_checks;
     int rest_failures;
     int reset_accesses;
@@ -1797,14 +1801,14 @@ package mr_tb_pkg;
     endfunction
 
     // A frame taken whole by an engine's RX port. Only a REQ frame that the engine must execute
-    // is noted: one the switch carried from a peer engine, without the bad-FCS flag, in the
+    // is noted: one that a peer engine sent, without the bad-FCS flag, in the
     // session open at the receiver, and with every record passing the receiver's key table.
-    // Frames put on a port past the switch may be malformed, and a frame that arrives before
-    // the session is seen open may meet the entry still DOWN, so neither is noted.
+    // Frames that a test builds may be malformed, and a frame that arrives before the session
+    // is seen open may meet the entry still DOWN, so neither is noted.
     function void received(int node, frame f, longint cycle);
       int source, psn, offset;
       bit only_puts = 1;
-      if (f.b.size() < 64 || f.bad_fcs || !f.switched || f.frame_type() != FT_REQ) return;
+      if (f.b.size() < 64 || f.bad_fcs || f.crafted || f.frame_type() != FT_REQ) return;
       source = f.b[44];
       if (source >= MAX_NODES || f.b[45] != node || !engine_keys_known[node]) return;
       if (open_epoch[node][source] != f.b[46] || opened_at[node][source] >= cycle) return;
@@ -1822,6 +1826,7 @@ package mr_tb_pkg;
         offset += 16 + (op == OP_PUT ? round16(length) : ((op == OP_FADD || op == OP_CAS) ? 16 : 0));
       end
       put_only[node][source][psn] = only_puts;
+      frames_taken++;
     endfunction
 
     // With the bench at rest, the last frame that each engine sent to a peer engine, both ends
@@ -1835,6 +1840,7 @@ package mr_tb_pkg;
         int epoch = open_epoch[e][p];
         int psn;
         if (p == e || epoch < 0 || open_epoch[p][e] != epoch) continue;
+        pairs_checked++;
         psn = last_ack_at[e][p] >= 0 ? last_ack[e][p] : open_psn;
         for (int k = 0; k < 256 && put_only[e][p].exists(psn); k++) begin
           if (put_only[e][p][psn] && reported[e][p] != psn) begin

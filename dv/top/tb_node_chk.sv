@@ -206,7 +206,7 @@ module tb_node_chk #(
       end
     end
 
-    peer_sessions.reset_access_open[NODE] = held_write + held_read;
+    peer_sessions.reset_access_open[NODE] = int'(held_write) + int'(held_read);
     rst_last = rst;
   end
 

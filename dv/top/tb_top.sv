@@ -374,9 +374,9 @@ module tb_top;
     $display("[%0t] ACK state of %0d frames checked against delivered PSNs, %0d with SACK bits",
              $time, sessions.frames_checked, sessions.sack_frames_checked);
     $display(
-        "[%0t] %0d rest checks of the ACKs owed, %0d failed; %0d late REQ frames; %0d register accesses held across reset",
-        $time, peer_sessions.rest_checks, peer_sessions.rest_failures,
-        peer_sessions.late_requests, peer_sessions.reset_accesses);
+        "[%0t] %0d rest checks of the ACKs owed over %0d pairs and %0d REQ frames taken, %0d failed; %0d late REQ frames; %0d register accesses held across reset",
+        $time, peer_sessions.rest_checks, peer_sessions.pairs_checked, peer_sessions.frames_taken,
+        peer_sessions.rest_failures, peer_sessions.late_requests, peer_sessions.reset_accesses);
     if (errors_seen == 0 && checks_run > 0) $display("TEST PASSED");
     else $error("test %s failed", test);
     $finish;
