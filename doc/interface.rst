@@ -383,7 +383,6 @@ complete with DEST_NOT_UP or PEER_DOWN):
   memory writes and complete normally.
 * ACK and RESP frames from the peer are dropped (RX_PEER_DOWN), and so are
   REQ frames.
-* ACK and RESP frames already queued for the peer may still be sent.
 
 Going UP also ends the responder's error state for the peer (see
 Protection).

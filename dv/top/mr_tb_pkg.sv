@@ -1688,8 +1688,8 @@ package mr_tb_pkg;
   //--------------------------------------------------------------------------
 
   // Cycles from the W handshake of a DOWN or DISABLED write to an UP peer after which no REQ
-  // frame of the closed session may start on TX
-  localparam int TX_DOWN_CYCLES = 4;
+  // frame of the closed session may start on TX (Effects of DOWN)
+  localparam int TX_DOWN_CYCLES = 3;
 
   // Cycles without a frame on any link or a memory access after which every ACK is due. The
   // longest internal path is an ACK PSN walk of 256 frames and an ACK wait of 85 cycles.
