@@ -17,6 +17,11 @@ localparam int RKEY_EPISODES = 6;
 localparam int RKEY_REQUESTER[RKEY_EPISODES] = '{0, 1, 2, 0, 1, 0};
 localparam int RKEY_RESPONDER[RKEY_EPISODES] = '{1, 2, 3, 2, 3, 3};
 
+// Requests to live destinations keep their local buffers above those of the episodes. A GET
+// landing on the source of a refused PUT between two sends would change the payload that the
+// switch expects to see again.
+localparam longint unsigned RKEY_LIVE_LOCAL = RKEY_EPISODES * 4096;
+
 function automatic string rkey_case_name(int which);
   case (which)
     0: return "PUT past its window";
@@ -110,6 +115,7 @@ task automatic test_remote_key();
   for (int n = 0; n < NODES; n++) begin
     hosts[n].write_key(RKEY_WINDOW, RKEY_BASE, RKEY_BYTES, RKEY_TAG, ACC_REMOTE_WRITE);
     fill_region(n, RKEY_BASE, 2 * RKEY_BYTES);
+    fill_region(n, LOCAL_BASE + RKEY_LIVE_LOCAL, WINDOW);
     key_fail[n] = 0;
     timeouts[n] = 0;
   end
@@ -157,7 +163,10 @@ task automatic test_remote_key();
     wqe list[$];
     if (n == NODES - 1) for (int i = 0; i < 24; i++) list.push_back(random_request(n, i % n));
     else for (int i = 0; i < 24; i++) list.push_back(random_request(n, NODES - 1));
-    foreach (list[i]) live.push_back(list[i]);
+    foreach (list[i]) begin
+      list[i].laddr += RKEY_LIVE_LOCAL;
+      live.push_back(list[i]);
+    end
     post_all(n, list);
   end
 
