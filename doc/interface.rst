@@ -707,10 +707,6 @@ where R is the number of beats of the frame in progress that the MAC had not
 taken before that cycle, counting a first beat already presented (0 between
 frames). A frame is at most
 5,184 bytes, or 81 beats of 64 bytes, so the count never exceeds 85.
-The request for a frame with only PUT records reaches TX 10 cycles after the
-B handshake of the frame's last write, when the frame is the oldest one the
-responder holds, its completion moves the ACK PSN by one to three frames and
-no other source's window changes in those cycles.
 
 That ACK frame can be for another peer. Each ACK frame for another peer that
 is sent first delays the ACK frame for the requesting peer by one cycle. An
