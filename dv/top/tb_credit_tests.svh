@@ -328,15 +328,25 @@ task automatic test_credit_throttle();
   check(low_bound <= credit_max / 2, $sformatf(
         "credit_throttle: the THROTTLE frames halved the window to %0d", low_bound));
 
-  // The bound above halves only once in a period and the acceptance delay, so show the shrunk
-  // window by the frames open late in the episode, which the slow responder keeps at the window
+  // Compare the frames open late in the episode with the bound of the THROTTLE frames seen. The
+  // responder's write path holds several frames before its RX buffer passes RX_THROTTLE, so how
+  // far the window stays shrunk depends on that depth and not on CREDIT_MAX.
   begin
     int late_peak = credit_peak(samples, t_throttle_off - 2000, t_throttle_off);
-    $display("[%0t] credit_throttle: up to %0d frames open in the last 2000 cycles of the episode",
-             $time, late_peak);
-    check(late_peak > 0 && late_peak <= credit_max / 4, $sformatf(
-          "credit_throttle: %0d frames open late in the episode, window %0d", late_peak, credit_max
-          ));
+    int late_bound = 0;
+    foreach (samples[i])
+    if (samples[i].t >= t_throttle_off - 2000 && samples[i].t < t_throttle_off) begin
+      int bound = credit_bound_formed(samples[i].t, throttles, credit_max, period, accept, slack);
+      if (bound > late_bound) late_bound = bound;
+    end
+    $display("[%0t] credit_throttle: up to %0d frames open in the last 2000 cycles of the episode, window at most %0d",
+             $time, late_peak, late_bound);
+    check(late_peak > 0 && late_peak <= late_bound, $sformatf(
+          "credit_throttle: %0d frames open late in the episode, window at most %0d", late_peak,
+          late_bound));
+    check(late_bound < credit_max, $sformatf(
+          "credit_throttle: THROTTLE frames held the window below %0d late in the episode (%0d)",
+          credit_max, late_bound));
   end
 
   // Window used in full before the episode
@@ -396,11 +406,13 @@ task automatic test_credit_max_small();
       rx_first[n] = review_rx[n].size();
     end
 
-    // Full frames at once, then short bursts both ways, so that frames stay small and many
+    // Post full frames at once, enough for the frame count below whatever the bursts add, then
+    // short bursts both ways
     $display("[%0t] %s: PUTs and GETs both ways", $time, label);
     for (int n = 0; n < NODES; n++) begin
       wqe list[$];
-      for (int i = 0; i < window + 2; i++) list.push_back(make_put(n, 1 - n, 4096, 0, 4096 * i));
+      for (int i = 0; i < window + 7; i++)
+        list.push_back(make_put(n, 1 - n, 4096, 0, 4096 * (i % 4)));
       post_all(n, list);
     end
     for (int burst = 0; burst < 24; burst++) begin
