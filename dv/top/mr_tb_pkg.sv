@@ -1907,6 +1907,42 @@ package mr_tb_pkg;
   // Random extra latency of each burst, up to this many cycles
   int mem_jitter[MAX_NODES];
 
+  // Error responses: about this percentage of R beats and B responses is answered SLVERR or
+  // DECERR, with the data still read and written as for OKAY. Each memory model counts the error
+  // responses taken at its port since its engine's reset (mem_errors), and clear_all_counters
+  // notes the count that MEM_ERRORS restarts from (mem_errors_base).
+  localparam int MEM_CLIENTS = 10;
+
+  int mem_error_pct[MAX_NODES];
+  int mem_errors[MAX_NODES];
+  int mem_errors_base[MAX_NODES];
+
+  // Error statistics of a whole run, kept across resets
+  int mem_responses[MAX_NODES];
+  int mem_r_errors[MAX_NODES];
+  int mem_b_errors[MAX_NODES];
+  int mem_client_errors[MAX_NODES][MEM_CLIENTS];
+  int mem_error_pair_cycles[MAX_NODES];
+  int mem_error_switch_cycles[MAX_NODES];
+  int mem_pair_client_errors[MAX_NODES][MEM_CLIENTS];
+
+  // Name the client of an access by its direction and the bench region it addresses
+  function automatic int mem_client(longint unsigned addr, bit write);
+    int region;
+    if (addr < CQ_BASE) region = 0;
+    else if (addr < LOCAL_BASE) region = 1;
+    else if (addr < TARGET_BASE) region = 2;
+    else if (addr < TARGET_BASE + (64'h1 << 32)) region = 3;
+    else region = 4;
+    return 2 * region + int'(write);
+  endfunction
+
+  function automatic string mem_client_name(int client);
+    string regions[5] = '{"SQ ring", "CQ ring", "local", "target", "atomic or lock word"};
+    if (client == 3) return "CQE write";
+    return {regions[client/2], client % 2 ? " write" : " read"};
+  endfunction
+
   // Order of AXI accesses at each memory model, logged while enabled
   localparam int MEM_AR = 0;
   localparam int MEM_R = 1;

@@ -57,6 +57,8 @@ module tb_axi_mem #(
   int              read_current = -1;
   burst_t          b_current;
   longint unsigned cycle;
+  int              error_clients     [$];
+  int              last_error_clients[$];
 
   function automatic bit chance(int pct);
     return $urandom_range(99) < pct;
@@ -119,6 +121,53 @@ module tb_axi_mem #(
           NODE, client, line * 64, outside));
   endfunction
 
+  // Decide once a cycle whether the R beat and B response presented in it are errors, so that
+  // R and B errors meet in one cycle. Error cycles come in runs that go on with one half and
+  // start so that the set percentage of cycles are in a run, so that errors of two clients
+  // follow each other. Nothing is drawn while errors are off, to keep the random stream of
+  // every other test as it was.
+  bit error_run;
+
+  function automatic void draw_error_cycle();
+    int pct = mem_error_pct[NODE];
+    if (pct <= 0) error_run = 0;
+    else if (pct >= 100) error_run = 1;
+    else if (error_run) error_run = chance(50);
+    else error_run = $urandom_range(9999) < 5000 * pct / (100 - pct);
+  endfunction
+
+  function automatic bit [1:0] draw_resp();
+    if (!error_run) return 2'b00;
+    return $urandom_range(1) ? 2'b10 : 2'b11;
+  endfunction
+
+  // Count an error response taken at the port
+  function automatic void note_response(bit [1:0] resp, longint unsigned addr, bit write);
+    int client = mem_client(addr, write);
+    mem_responses[NODE]++;
+    if (resp == 0) return;
+    mem_errors[NODE]++;
+    if (write) mem_b_errors[NODE]++;
+    else mem_r_errors[NODE]++;
+    mem_client_errors[NODE][client]++;
+    error_clients.push_back(client);
+  endfunction
+
+  // Note the cycles with an R and a B error, and those whose error comes from another client
+  // than an error of the cycle before
+  function automatic void note_error_cycle();
+    bit switched = 0;
+    if (error_clients.size() == 2) begin
+      mem_error_pair_cycles[NODE]++;
+      foreach (error_clients[i]) mem_pair_client_errors[NODE][error_clients[i]]++;
+    end
+    foreach (error_clients[i])
+    foreach (last_error_clients[j]) if (error_clients[i] != last_error_clients[j]) switched = 1;
+    if (switched) mem_error_switch_cycles[NODE]++;
+    last_error_clients = error_clients;
+    error_clients.delete();
+  endfunction
+
   function automatic void log_access(int kind, burst_t b);
     mem_event_t event_record;
     if (!mem_log_on[NODE]) return;
@@ -151,6 +200,11 @@ module tb_axi_mem #(
       responses.delete();
       beats.delete();
       read_current = -1;
+      error_run = 0;
+      mem_errors[NODE] = 0;
+      mem_errors_base[NODE] = 0;
+      error_clients.delete();
+      last_error_clients.delete();
       awready <= 0;
       wready <= 0;
       arready <= 0;
@@ -216,8 +270,10 @@ module tb_axi_mem #(
       check(beats.size() < 1024, $sformatf("node %0d W beats far ahead of AW", NODE));
 
       // B channel
+      draw_error_cycle();
       if (bvalid && bready) begin
         bvalid <= 0;
+        note_response(bresp, b_current.addr, 1);
         log_access(MEM_B, b_current);
       end
       if ((!bvalid || bready) && !mem_hold_b[NODE] && chance(mem_valid_pct[NODE])) begin
@@ -225,7 +281,7 @@ module tb_axi_mem #(
         if (k >= 0) begin
           b_current = responses[k];
           bid <= 10'(responses[k].id);
-          bresp <= 0;
+          bresp <= draw_resp();
           bvalid <= 1;
           responses.delete(k);
         end
@@ -234,6 +290,7 @@ module tb_axi_mem #(
       // R channel, one burst at a time
       if (rvalid && rready) begin
         rvalid <= 0;
+        note_response(rresp, reads[read_current].addr + 64 * reads[read_current].done, 0);
         reads[read_current].done++;
         if (reads[read_current].done == reads[read_current].beats) begin
           log_access(MEM_R, reads[read_current]);
@@ -247,11 +304,13 @@ module tb_axi_mem #(
           automatic burst_t b = reads[read_current];
           rid <= 10'(b.id);
           rdata <= memories[NODE].read_line((b.addr >> 6) + b.done);
-          rresp <= 0;
+          rresp <= draw_resp();
           rlast <= (b.done + 1 == b.beats);
           rvalid <= 1;
         end
       end
+
+      note_error_cycle();
 
       mem_open[NODE] = reads.size() + writes.size() + responses.size() + beats.size();
       awready <= chance(mem_ready_pct[NODE]) && !mem_stall_writes[NODE];

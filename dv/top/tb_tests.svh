@@ -176,6 +176,7 @@ task automatic clear_all_counters();
     end
     base_rx[n] = net.rx_delivered[n];
     base_wqe_errors[n] = count_wqe_errors(n);
+    mem_errors_base[n] = mem_errors[n];
     net.retx_counted[n] = net.retx_frames[n];
     for (int c = 0; c < NUM_COUNTER_INDEXES; c++) counter_expect[n][c] = -2;
   end
@@ -205,6 +206,7 @@ task automatic check_counters(string label);
     expected[CNT_WQE_ERRORS] = count_wqe_errors(n) - base_wqe_errors[n];
     expected[CNT_RETRANSMITS] = net.retx_frames[n] - net.retx_counted[n];
     expected[CNT_CQ_FULL_STALLS] = -1;
+    expected[CNT_MEM_ERRORS] = mem_errors[n] - mem_errors_base[n];
     for (int c = 0; c < NUM_COUNTERS; c++)
     if (counter_expect[n][c] != -2) expected[c] = counter_expect[n][c];
     for (int c = 0; c <= CNT_RX_BAD_LENGTH; c++) receive_drops += values[c];
@@ -1227,6 +1229,7 @@ endtask
 `include "tb_reset_port_tests.svh"
 `include "tb_ack_hole_tests.svh"
 `include "tb_dispatch_tests.svh"
+`include "tb_mem_error_tests.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1292,6 +1295,7 @@ task automatic run_test(string name);
     "down_tx_queued": test_down_tx_queued();
     "ack_hole": test_ack_hole();
     "reconfig_mix": test_reconfig_mix();
+    "mem_errors": test_mem_errors();
     default: begin
       bit found;
       run_review_test(name, found);

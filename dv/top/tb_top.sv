@@ -334,6 +334,7 @@ module tb_top;
       mem_valid_pct[n] = 100;
       mac_tx_ready_pct[n] = 100;
       mac_rx_valid_pct[n] = 100;
+      if (!$value$plusargs("MEM_ERROR_PCT=%d", mem_error_pct[n])) mem_error_pct[n] = 0;
     end
     model = new(memories, NODES);
     $assertoff;
