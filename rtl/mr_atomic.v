@@ -59,8 +59,7 @@ module mr_atomic #(
     output wire [      15:0] cache_rd_aseq,
     output wire [      63:0] cache_rd_value,
 
-    output wire atomic_idle,
-    output wire cnt_mem_error
+    output wire atomic_idle
 );
   `include "mr_defs.vh"
 
@@ -306,7 +305,6 @@ module mr_atomic #(
   reg                   c2_cas_reg;
   reg                   c2_carry_reg;
   reg                   c2_eq_lo_reg;
-  reg                   mem_error_reg;
 
   wire [          63:0] c1_opa = ctx_opa_reg[c1_ctx_reg];
   wire [          32:0] c1_sum_lo = {1'b0, c1_old_reg[31:0]} + {1'b0, c1_opa[31:0]};
@@ -316,13 +314,11 @@ module mr_atomic #(
 
   always @(posedge clk) begin
     if (rst) begin
-      c1_valid_reg  <= 1'b0;
-      c2_valid_reg  <= 1'b0;
-      mem_error_reg <= 1'b0;
+      c1_valid_reg <= 1'b0;
+      c2_valid_reg <= 1'b0;
     end else begin
-      c1_valid_reg  <= r_take;
-      c2_valid_reg  <= c1_valid_reg;
-      mem_error_reg <= (r_take && (m_rd_rresp != 2'b00)) || (m_wr_bvalid && (m_wr_bresp != 2'b00));
+      c1_valid_reg <= r_take;
+      c2_valid_reg <= c1_valid_reg;
     end
   end
 
@@ -341,8 +337,6 @@ module mr_atomic #(
       c2_cas_reg    <= ctx_cas_reg[c1_ctx_reg];
     end
   end
-
-  assign cnt_mem_error = mem_error_reg;
 
   // ------------------------------------------------------------------
   // Write of the new value
@@ -508,8 +502,9 @@ module mr_atomic #(
   assign atomic_idle = !head_valid && ctx_all_free && !ar_valid_reg && !aw_valid_reg &&
       !w_valid_reg && !c1_valid_reg && !c2_valid_reg;
 
-  // Fields this unit does not use
-  wire unused_ok = &{1'b0, queue_count, m_rd_rlast, m_rd_rid[7:CTX_W], m_wr_bid[7:CTX_W],
-      r_shifted[DATA_W-1:64], write_raddr[2:0], read_raddr[BEAT_SHIFT-1:0], s_atom_src[7:PEER_W], 1'b0};
+  // Fields this unit does not use, errors being counted by the memory port
+  wire unused_ok = &{1'b0, queue_count, m_rd_rlast, m_rd_rid[7:CTX_W], m_rd_rresp,
+      m_wr_bid[7:CTX_W], m_wr_bresp, r_shifted[DATA_W-1:64], write_raddr[2:0],
+      read_raddr[BEAT_SHIFT-1:0], s_atom_src[7:PEER_W], 1'b0};
 
 endmodule

@@ -67,7 +67,8 @@ module mr_axi_port #(
     input  wire                m_axi_rvalid,
     output wire                m_axi_rready,
 
-    output wire port_idle
+    output wire       port_idle,
+    output wire [1:0] cnt_mem_errors
 );
   `include "mr_defs.vh"
 
@@ -78,6 +79,7 @@ module mr_axi_port #(
   localparam [MR_CLIENT_W:0] RD_CLIENTS = NUM_RD[MR_CLIENT_W:0];
   localparam [MR_CLIENT_W:0] WR_CLIENTS = NUM_WR[MR_CLIENT_W:0];
   localparam [1:0] BURST_INCR = 2'b01;
+  localparam [1:0] RESP_OKAY = 2'b00;
   localparam integer OUTSTANDING_W = 12;
   localparam integer WORDER_DEPTH = 16;
   localparam integer WORDER_ADDR_W = 4;
@@ -335,5 +337,20 @@ module mr_axi_port #(
 
   assign port_idle = (rd_outstanding_reg == {OUTSTANDING_W{1'b0}}) &&
       (wr_outstanding_reg == {OUTSTANDING_W{1'b0}});
+
+  // Count R beats and B responses other than OKAY
+  wire r_error = m_axi_rvalid && m_axi_rready && (m_axi_rresp != RESP_OKAY);
+  wire b_error = m_axi_bvalid && m_axi_bready && (m_axi_bresp != RESP_OKAY);
+  reg [1:0] mem_errors_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mem_errors_reg <= 2'd0;
+    end else begin
+      mem_errors_reg <= {r_error && b_error, r_error != b_error};
+    end
+  end
+
+  assign cnt_mem_errors = mem_errors_reg;
 
 endmodule

@@ -110,6 +110,7 @@ module mr_engine #(
   wire                   engine_idle;
   wire                   irq_event;
   wire [           63:0] cnt_inc;
+  wire [            1:0] cnt_mem_errors;
   wire [       6*13-1:0] cnt_bytes;
 
   // Peer table
@@ -191,6 +192,7 @@ module mr_engine #(
       .irq_event(irq_event),
       .irq(irq),
       .cnt_inc(cnt_inc),
+      .cnt_mem_errors(cnt_mem_errors),
       .cnt_bytes(cnt_bytes),
       .peer_up(peer_up),
       .peer_state(peer_state),
@@ -468,6 +470,7 @@ module mr_engine #(
   // Lanes
   wire [NUM_PORTS-1:0] lane_idle;
   wire [NUM_PORTS*64-1:0] lane_cnt_inc;
+  wire [NUM_PORTS*2-1:0] lane_cnt_mem_errors;
   wire [NUM_PORTS*6*13-1:0] lane_cnt_bytes;
 
   generate
@@ -619,6 +622,7 @@ module mr_engine #(
           .s_axis_rx_tuser(s_axis_rx_tuser[lane]),
           .lane_idle(lane_idle[lane]),
           .cnt_inc(lane_cnt_inc[lane*64+:64]),
+          .cnt_mem_errors(lane_cnt_mem_errors[lane*2+:2]),
           .cnt_bytes(lane_cnt_bytes[lane*6*13+:6*13])
       );
     end
@@ -634,7 +638,8 @@ module mr_engine #(
     cnt_all[MR_CNT_CQ_FULL_STALLS] = cq_full_stall;
     cnt_all[MR_CNT_WQE_BAD_OPCODE+:9] = dec_cnt_bad;
   end
-  assign cnt_inc   = cnt_all;
+  assign cnt_inc = cnt_all;
+  assign cnt_mem_errors = lane_cnt_mem_errors[1:0];
 
   assign cnt_bytes = lane_cnt_bytes[6*13-1:0];
 

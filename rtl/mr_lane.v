@@ -162,6 +162,7 @@ module mr_lane #(
 
     output wire            lane_idle,
     output wire [    63:0] cnt_inc,
+    output wire [     1:0] cnt_mem_errors,
     output wire [6*13-1:0] cnt_bytes
 );
   `include "mr_defs.vh"
@@ -309,7 +310,6 @@ module mr_lane #(
   wire [NUM_PEERS-1:0] peer_tx_busy;
   wire [NUM_PEERS-1:0] rx_src_busy;
   wire                 packer_idle;
-  wire                 packer_mem_error;
 
   mr_packer #(
       .DATA_W(DATA_W),
@@ -399,8 +399,7 @@ module mr_lane #(
       .m_body_last(req_body_last),
       .m_frame_retx(req_frame_retx),
       .peer_tx_busy(peer_tx_busy),
-      .packer_idle(packer_idle),
-      .cnt_mem_error(packer_mem_error)
+      .packer_idle(packer_idle)
   );
 
   // Parser to reliability and receive window
@@ -602,7 +601,6 @@ module mr_lane #(
   wire [NUM_PEERS-1:0] peer_req_busy;
   wire                 responder_idle;
   wire                 responder_dup_no_space;
-  wire                 responder_mem_error;
   wire                 atom_valid;
   wire                 atom_ready;
   wire [          4:0] atom_tag;
@@ -679,8 +677,7 @@ module mr_lane #(
       .atom_frame_busy(atom_frame_busy),
       .peer_req_busy(peer_req_busy),
       .responder_idle(responder_idle),
-      .cnt_dup_no_space(responder_dup_no_space),
-      .cnt_mem_error(responder_mem_error)
+      .cnt_dup_no_space(responder_dup_no_space)
   );
 
   // Atomic execution and replay cache
@@ -690,7 +687,6 @@ module mr_lane #(
   wire [                 15:0] cache_rd_aseq;
   wire [                 63:0] cache_rd_value;
   wire                         atomic_idle;
-  wire                         atomic_mem_error;
 
   mr_atomic #(
       .DATA_W(DATA_W),
@@ -738,8 +734,7 @@ module mr_lane #(
       .cache_rd_index(cache_rd_index),
       .cache_rd_aseq(cache_rd_aseq),
       .cache_rd_value(cache_rd_value),
-      .atomic_idle(atomic_idle),
-      .cnt_mem_error(atomic_mem_error)
+      .atomic_idle(atomic_idle)
   );
 
   // RESP builder
@@ -756,7 +751,6 @@ module mr_lane #(
   wire [NUM_PEERS-1:0] peer_resp_busy;
   wire                 resp_idle;
   wire                 resp_dup_no_space;
-  wire                 resp_mem_error;
 
   mr_resp_build #(
       .DATA_W(DATA_W),
@@ -812,8 +806,7 @@ module mr_lane #(
       .m_body_last(resp_body_last),
       .peer_resp_busy(peer_resp_busy),
       .resp_idle(resp_idle),
-      .cnt_dup_no_space(resp_dup_no_space),
-      .cnt_mem_error(resp_mem_error)
+      .cnt_dup_no_space(resp_dup_no_space)
   );
 
   // Reliability
@@ -922,7 +915,6 @@ module mr_lane #(
 
   // Landing of RESP data
   wire land_idle;
-  wire land_mem_error;
 
   mr_resp_land #(
       .DATA_W(DATA_W),
@@ -965,8 +957,7 @@ module mr_lane #(
       .result_valid(result_valid),
       .result_index(result_index),
       .result_value(result_value),
-      .land_idle(land_idle),
-      .cnt_mem_error(land_mem_error)
+      .land_idle(land_idle)
   );
 
   // TX arbiter
@@ -1105,7 +1096,8 @@ module mr_lane #(
       .m_axi_rlast(m_axi_rlast),
       .m_axi_rvalid(m_axi_rvalid),
       .m_axi_rready(m_axi_rready),
-      .port_idle(port_idle)
+      .port_idle(port_idle),
+      .cnt_mem_errors(cnt_mem_errors)
   );
 
   // Busy peers and idle
@@ -1128,8 +1120,6 @@ module mr_lane #(
     cnt_lane[MR_CNT_TX_ACK] = tx_cnt_ack;
     cnt_lane[MR_CNT_RETRANSMITS] = rel_retransmit;
     cnt_lane[MR_CNT_TIMEOUTS] = rel_timeout;
-    cnt_lane[MR_CNT_MEM_ERRORS] = packer_mem_error | responder_mem_error | atomic_mem_error |
-        resp_mem_error | land_mem_error;
     cnt_lane[MR_CNT_RX_ACK_UNSENT] = rel_ack_unsent;
     cnt_lane[MR_CNT_RX_ACK_RETIRED] = rel_ack_retired;
     cnt_lane[MR_CNT_RETX_TIMEOUT] = rel_retx_timeout;

@@ -107,8 +107,7 @@ module mr_packer #(
     output wire              m_frame_retx,
 
     output wire [NUM_PEERS-1:0] peer_tx_busy,
-    output wire                 packer_idle,
-    output wire                 cnt_mem_error
+    output wire                 packer_idle
 );
   `include "mr_defs.vh"
 
@@ -533,7 +532,6 @@ module mr_packer #(
       .wr_data(fetch_wr_data),
       .wr_be(fetch_wr_be),
       .wr_spare(fetch_wr_spare),
-      .cnt_mem_error(cnt_mem_error),
       .busy(fetch_busy)
   );
 

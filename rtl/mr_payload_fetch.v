@@ -25,7 +25,10 @@ module mr_payload_fetch #(
     input  wire [DATA_W-1:0] m_rd_rdata,
     input  wire [       7:0] m_rd_rid,
     input  wire              m_rd_rlast,
+    // Errors are counted by the memory port
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [       1:0] m_rd_rresp,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Frame table events
     output wire               issued_valid,
@@ -42,7 +45,6 @@ module mr_payload_fetch #(
     output wire [ 2*DATA_W/8-1:0] wr_be,
     output wire                   wr_spare,
 
-    output wire cnt_mem_error,
     output wire busy
 );
 
@@ -204,7 +206,6 @@ module mr_payload_fetch #(
   reg     [  TAG_W-1:0] r1_tag;
   reg                   r1_last;
   reg     [BEAT_LG-1:0] r1_beat;
-  reg                   err_reg;
   reg                   rready_reg;
   integer               t;
 
@@ -215,12 +216,10 @@ module mr_payload_fetch #(
         beat_reg[t] <= m_rd_rlast ? {BEAT_LG{1'b0}} : beat_reg[t] + 1'b1;
     end
     if (rst) begin
-      r1_valid <= 1'b0;
-      err_reg <= 1'b0;
+      r1_valid   <= 1'b0;
       rready_reg <= 1'b0;
     end else begin
-      r1_valid <= m_rd_rvalid && rready_reg;
-      err_reg <= m_rd_rvalid && rready_reg && (m_rd_rresp != 2'd0);
+      r1_valid   <= m_rd_rvalid && rready_reg;
       rready_reg <= 1'b1;
     end
     r1_data <= m_rd_rdata;
@@ -229,8 +228,7 @@ module mr_payload_fetch #(
     r1_beat <= beat_reg[m_rd_rid[TAG_W-1:0]];
   end
 
-  assign m_rd_rready   = rready_reg;
-  assign cnt_mem_error = err_reg;
+  assign m_rd_rready = rready_reg;
 
   // Place the beat in buffer space
   wire [FRAME_W-1:0] s_frame;

@@ -41,8 +41,7 @@ module mr_put_write #(
     input  wire             frame_complete,
     output wire             head_written,
 
-    output wire put_idle,
-    output wire cnt_mem_error
+    output wire put_idle
 );
   `include "mr_defs.vh"
 
@@ -343,7 +342,6 @@ module mr_put_write #(
   // ------------------------------------------------------------------
   reg  [FRAMES*BCNT_W-1:0] bcount_reg;
   reg  [       FRAMES-1:0] closed_reg;
-  reg                      mem_error_reg;
 
   wire [        TAG_W-1:0] b_tag = m_wr_bid[MR_LOCAL_ID_W-1:WSEQ_W];
   wire                     b_take = m_wr_bvalid && !rst;
@@ -356,7 +354,6 @@ module mr_put_write #(
     if (rst) begin
       bcount_reg <= {(FRAMES * BCNT_W) {1'b0}};
       closed_reg <= {FRAMES{1'b0}};
-      mem_error_reg <= 1'b0;
     end else begin
       for (i = 0; i < FRAMES; i = i + 1) begin
         bcount_reg[i*BCNT_W+:BCNT_W] <= bcount_reg[i*BCNT_W+:BCNT_W] +
@@ -365,7 +362,6 @@ module mr_put_write #(
         if (close_now && aw_tag_hot[i]) closed_reg[i] <= 1'b1;
         else if (frame_complete && head_tag_hot[i]) closed_reg[i] <= 1'b0;
       end
-      mem_error_reg <= b_take && (m_wr_bresp != 2'b00);
     end
   end
 
@@ -373,10 +369,9 @@ module mr_put_write #(
   wire [BCNT_W-1:0] head_bcount = bcount_reg[head_tag*BCNT_W+:BCNT_W];
   assign head_written = closed_reg[head_tag] && (head_bcount == 0);
 
-  assign cnt_mem_error = mem_error_reg;
   assign put_idle = !aw_valid_reg && !w_valid_reg && !prep_valid_reg && !wrec_valid_reg;
 
   wire unused_ok = &{1'b0, data_count, awc_count, wc_count, prep_page_lo[32],
-      m_wr_bid[WSEQ_W-1:0], awc_span[BEAT_SHIFT-1:0], w_pair[DATA_W-1:0], 1'b0};
+      m_wr_bid[WSEQ_W-1:0], m_wr_bresp, awc_span[BEAT_SHIFT-1:0], w_pair[DATA_W-1:0], 1'b0};
 
 endmodule

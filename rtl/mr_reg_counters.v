@@ -9,6 +9,9 @@ module mr_reg_counters (
     input wire [64-1:0] cnt_inc,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Memory errors of the cycle, 0 to 2, in place of the MEM_ERRORS bit
+    input wire [1:0] cnt_mem_errors,
+
     // Bytes of each byte counter, low index first
     input wire [6*13-1:0] cnt_bytes,
 
@@ -30,8 +33,11 @@ module mr_reg_counters (
 
   integer i;
 
-  // Event counters, a clear wins over an increment
+  // Event counters, a clear wins over an increment. MEM_ERRORS can add two,
+  // so it saturates from one below all ones.
   reg [31:0] counter_reg[0:NUM_EVENT-1];
+  wire mem_errors_near_full = &counter_reg[MR_CNT_MEM_ERRORS][31:1];
+  wire [31:0] mem_errors_sum = counter_reg[MR_CNT_MEM_ERRORS] + {30'd0, cnt_mem_errors};
 
   always @(posedge clk) begin
     for (i = 0; i < NUM_EVENT; i = i + 1) begin
@@ -39,6 +45,10 @@ module mr_reg_counters (
         counter_reg[i] <= 32'd0;
       end else if (clear_valid && (clear_index == i[5:0])) begin
         counter_reg[i] <= 32'd0;
+      end else if (i == MR_CNT_MEM_ERRORS) begin
+        if (cnt_mem_errors != 2'd0) begin
+          counter_reg[i] <= mem_errors_near_full ? 32'hFFFF_FFFF : mem_errors_sum;
+        end
       end else if (cnt_inc[i] && (counter_reg[i] != 32'hFFFF_FFFF)) begin
         counter_reg[i] <= counter_reg[i] + 32'd1;
       end

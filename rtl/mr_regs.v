@@ -70,8 +70,10 @@ module mr_regs #(
     input  wire irq_event,
     output wire irq,
 
-    // Counter increments, one bit per 32-bit counter, and bytes per byte counter
+    // Counter increments, one bit per 32-bit counter but MEM_ERRORS, which
+    // takes a count, and bytes per byte counter
     input wire [  64-1:0] cnt_inc,
+    input wire [     1:0] cnt_mem_errors,
     input wire [6*13-1:0] cnt_bytes,
 
     // Peer table
@@ -424,6 +426,7 @@ module mr_regs #(
       .clk(clk),
       .rst(rst),
       .cnt_inc(counter_events),
+      .cnt_mem_errors(cnt_mem_errors),
       .cnt_bytes(cnt_bytes),
       .clear_valid(wr_apply && wr_counter),
       .clear_index(wr_counter_index),

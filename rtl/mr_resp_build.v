@@ -63,8 +63,7 @@ module mr_resp_build #(
 
     output wire [NUM_PEERS-1:0] peer_resp_busy,
     output wire                 resp_idle,
-    output wire                 cnt_dup_no_space,
-    output wire                 cnt_mem_error
+    output wire                 cnt_dup_no_space
 );
   `include "mr_defs.vh"
 
@@ -304,8 +303,7 @@ module mr_resp_build #(
       .m_wr_beat(r2_beat_reg),
       .m_wr_data(r2_data_reg),
       .m_wr_be(r2_be_reg),
-      .read_idle(read_idle),
-      .cnt_mem_error(cnt_mem_error)
+      .read_idle(read_idle)
   );
 
   // Bank ports: buffer beat b sits in bank b mod 4, so a read beat uses two banks

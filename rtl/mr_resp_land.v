@@ -51,8 +51,7 @@ module mr_resp_land #(
     output wire [ 4:0] result_index,
     output wire [63:0] result_value,
 
-    output wire land_idle,
-    output wire cnt_mem_error
+    output wire land_idle
 );
   `include "mr_defs.vh"
 
@@ -320,16 +319,13 @@ module mr_resp_land #(
   reg [31:0] land_data_reg;
   reg result_valid_reg;
   reg [68:0] result_data_reg;
-  reg mem_error_reg;
   always @(posedge clk) begin
     if (rst) begin
-      land_valid_reg <= 1'b0;
+      land_valid_reg   <= 1'b0;
       result_valid_reg <= 1'b0;
-      mem_error_reg <= 1'b0;
     end else begin
-      land_valid_reg <= frame_landed;
+      land_valid_reg   <= frame_landed;
       result_valid_reg <= res_for_head;
-      mem_error_reg <= b_fire && (m_wr_bresp != 2'b00);
     end
   end
 
@@ -344,7 +340,6 @@ module mr_resp_land #(
   assign result_valid = result_valid_reg;
   assign result_index = result_data_reg[68:64];
   assign result_value = result_data_reg[63:0];
-  assign cnt_mem_error = mem_error_reg;
 
   // Idle
   reg idle_reg;
@@ -361,7 +356,7 @@ module mr_resp_land #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_signals = &{1'b0, frame_count, awq_count, res_count, res_push_ready, m_wr_bid,
-      outstanding_flat};
+      m_wr_bresp, outstanding_flat};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

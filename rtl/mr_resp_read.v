@@ -42,8 +42,7 @@ module mr_resp_read #(
     output wire [  2*DATA_W-1:0] m_wr_data,
     output wire [2*DATA_W/8-1:0] m_wr_be,
 
-    output wire read_idle,
-    output wire cnt_mem_error
+    output wire read_idle
 );
   `include "mr_defs.vh"
 
@@ -275,18 +274,15 @@ module mr_resp_read #(
   reg  [     POS_W-1:0] r1_pos_reg;
   reg  [     POS_W-1:0] r1_dpos_reg;
   reg  [     POS_W-1:0] r1_epos_reg;
-  reg                   mem_error_reg;
 
   wire [     POS_W-1:0] r_ctx_pos = ctx_pos_reg[r_ctx*POS_W+:POS_W];
   wire [BEAT_CNT_W-1:0] r_ctx_beat = ctx_beat_reg[r_ctx*BEAT_CNT_W+:BEAT_CNT_W];
 
   always @(posedge clk) begin
     if (rst) begin
-      r1_valid_reg  <= 1'b0;
-      mem_error_reg <= 1'b0;
+      r1_valid_reg <= 1'b0;
     end else begin
-      r1_valid_reg  <= r_take;
-      mem_error_reg <= r_take && (m_rd_rresp != 2'b00);
+      r1_valid_reg <= r_take;
     end
   end
 
@@ -301,8 +297,6 @@ module mr_resp_read #(
       r1_epos_reg <= ctx_epos_reg[r_ctx*POS_W+:POS_W];
     end
   end
-
-  assign cnt_mem_error = mem_error_reg;
 
   // Rotate the beat over two buffer beats and keep the record's bytes only
   wire [  BEAT_SHIFT-1:0] r1_rot = r1_pos_reg[BEAT_SHIFT-1:0];
@@ -359,8 +353,8 @@ module mr_resp_read #(
   assign read_idle = (ctx_busy_reg == {CTXS{1'b0}}) && !ar_valid_reg && !rprep_valid_reg &&
       !arc_valid && !r1_valid_reg && !r2_valid_reg;
 
-  // Fields this unit does not use
+  // Fields this unit does not use, errors being counted by the memory port
   wire unused_ok = &{1'b0, arc_count, rprep_page_lo[32], arc_span[BEAT_SHIFT-1:0],
-      m_rd_rid[7:CTX_W], 1'b0};
+      m_rd_rid[7:CTX_W], m_rd_rresp, 1'b0};
 
 endmodule

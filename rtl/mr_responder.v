@@ -75,8 +75,7 @@ module mr_responder #(
 
     output wire [NUM_PEERS-1:0] peer_req_busy,
     output wire                 responder_idle,
-    output wire                 cnt_dup_no_space,
-    output wire                 cnt_mem_error
+    output wire                 cnt_dup_no_space
 );
   `include "mr_defs.vh"
 
@@ -214,8 +213,7 @@ module mr_responder #(
       .head_tag(head_tag),
       .frame_complete(frame_complete),
       .head_written(head_written),
-      .put_idle(put_idle),
-      .cnt_mem_error(cnt_mem_error)
+      .put_idle(put_idle)
   );
 
   // GET descriptors

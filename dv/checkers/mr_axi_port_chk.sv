@@ -54,7 +54,8 @@ module mr_axi_port_chk #(
     input logic                      rd_end,
     input logic                      wr_end,
     input logic [              11:0] rd_outstanding_reg,
-    input logic [              11:0] wr_outstanding_reg
+    input logic [              11:0] wr_outstanding_reg,
+    input logic [               1:0] cnt_mem_errors
 );
 
   default clocking cb @(posedge clk);
@@ -184,6 +185,16 @@ module mr_axi_port_chk #(
   a_no_wrap :
   assert property ((rd_outstanding_reg != '1) && (wr_outstanding_reg != '1))
   else $error("axi: outstanding counter wrapped");
+
+  // Every R beat and B response other than OKAY is counted a cycle later,
+  // both when they fall in one cycle
+  logic [1:0] errors_seen;
+  assign errors_seen = 2'(m_axi_rvalid && m_axi_rready && (m_axi_rresp != 2'b00)) +
+      2'(m_axi_bvalid && m_axi_bready && (m_axi_bresp != 2'b00));
+
+  a_mem_errors :
+  assert property (cnt_mem_errors == $past(errors_seen))
+  else $error("axi: %0d memory errors counted, %0d returned", cnt_mem_errors, $past(errors_seen));
 
   // W beats of every burst equal awlen + 1
   int unsigned aw_lens         [$];

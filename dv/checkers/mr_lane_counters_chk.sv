@@ -3,7 +3,14 @@ module mr_lane_counters_chk (
     input logic clk,
     input logic rst,
     input logic [63:0] cnt_inc,
-    input logic [6*13-1:0] cnt_bytes
+    input logic [1:0] cnt_mem_errors,
+    input logic [6*13-1:0] cnt_bytes,
+    input logic m_axi_rvalid,
+    input logic m_axi_rready,
+    input logic [1:0] m_axi_rresp,
+    input logic m_axi_bvalid,
+    input logic m_axi_bready,
+    input logic [1:0] m_axi_bresp
 );
   `include "mr_defs.vh"
 
@@ -61,6 +68,16 @@ module mr_lane_counters_chk (
   assert property (@(posedge clk) disable iff (rst || $sampled(rst))
       bad_psn |-> cnt_inc[MR_CNT_RX_BAD_ACK]);
 
+  // Memory errors of the lane's master come as a count, one for each R beat
+  // and B response other than OKAY, never as an event bit
+  logic [1:0] errors_seen;
+  assign errors_seen = 2'(m_axi_rvalid && m_axi_rready && (m_axi_rresp != 2'b00)) +
+      2'(m_axi_bvalid && m_axi_bready && (m_axi_bresp != 2'b00));
+
+  a_mem_errors_count :
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      cnt_mem_errors == $past(errors_seen) && !cnt_inc[MR_CNT_MEM_ERRORS]);
+
   // Count frames handed on to be sent again and frames sent again
   longint unsigned handed;
   longint unsigned resent;
@@ -88,5 +105,12 @@ bind mr_lane mr_lane_counters_chk u_lane_counters_chk (
     .clk(clk),
     .rst(rst),
     .cnt_inc(cnt_inc),
-    .cnt_bytes(cnt_bytes)
+    .cnt_mem_errors(cnt_mem_errors),
+    .cnt_bytes(cnt_bytes),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .m_axi_rresp(m_axi_rresp),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_bresp(m_axi_bresp)
 );

@@ -131,6 +131,7 @@ module mr_reg_counters_chk #(
     input logic clk,
     input logic rst,
     input logic [63:0] cnt_inc,
+    input logic [1:0] cnt_mem_errors,
     input logic [6*13-1:0] cnt_bytes,
     input logic [31:0] counters[NUM_EVENT],
     input logic [31:0] bytes_low[NUM_BYTE],
@@ -140,29 +141,39 @@ module mr_reg_counters_chk #(
     input logic rd_valid,
     input logic [5:0] rd_index
 );
+  `include "mr_defs.vh"
 
   // Cycles since reset, so that no check compares values from both sides of it
   int settled = 0;
   always @(posedge clk) settled <= rst ? 0 : (settled < 3 ? settled + 1 : settled);
 
-  // Counters step by one on an increment, saturate, and only a write clears them
+  // Counters add their increment, MEM_ERRORS its count of 0 to 2, saturate at
+  // all ones, and only a write clears them
   generate
     for (genvar c = 0; c < NUM_EVENT; c++) begin : g_counter
+      logic [ 1:0] add;
+      logic [32:0] sum;
+      logic [31:0] next;
+      assign add  = (c == MR_CNT_MEM_ERRORS) ? cnt_mem_errors : {1'b0, cnt_inc[c]};
+      assign sum  = {1'b0, counters[c]} + 33'(add);
+      assign next = sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+
       a_counter_step :
       assert property (@(posedge clk) disable iff (rst || settled <= 1)
         counters[c] == 32'd0 || counters[c] == $past(
-          counters[c]
-      ) || ($past(
-          cnt_inc[c]
-      ) && counters[c] == $past(
-          counters[c]
-      ) + 32'd1));
+          next
+      ));
       a_counter_saturate :
       assert property (@(posedge clk) disable iff (rst || settled <= 1) $past(
           counters[c]
       ) == 32'hFFFF_FFFF |-> counters[c] == 32'hFFFF_FFFF || counters[c] == 32'd0);
     end
   endgenerate
+
+  // MEM_ERRORS comes as a count of at most two, never as an event bit
+  a_mem_errors_count :
+  assert property (@(posedge clk) disable iff (rst) cnt_mem_errors != 2'd3 &&
+      !cnt_inc[MR_CNT_MEM_ERRORS]);
 
   // Byte counters add their bytes modulo 2^64, and only a write clears them
   generate
@@ -195,6 +206,7 @@ bind mr_reg_counters mr_reg_counters_chk #(
     .clk(clk),
     .rst(rst),
     .cnt_inc(cnt_inc),
+    .cnt_mem_errors(cnt_mem_errors),
     .cnt_bytes(cnt_bytes),
     .counters(counter_reg),
     .bytes_low(bytes_low_reg),

@@ -51,7 +51,6 @@ module mr_atomic_fv (
   wire [        15:0] cache_rd_aseq;
   wire [        63:0] cache_rd_value;
   wire                atomic_idle;
-  wire                cnt_mem_error;
 
   mr_atomic #(
       .DATA_W(DATA_W),
@@ -102,8 +101,7 @@ module mr_atomic_fv (
       .cache_rd_index(cache_rd_index),
       .cache_rd_aseq(cache_rd_aseq),
       .cache_rd_value(cache_rd_value),
-      .atomic_idle(atomic_idle),
-      .cnt_mem_error(cnt_mem_error)
+      .atomic_idle(atomic_idle)
   );
 
   // Start from reset

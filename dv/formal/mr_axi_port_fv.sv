@@ -62,6 +62,7 @@ module mr_axi_port_fv (
   wire        m_axi_arvalid;
   wire        m_axi_rready;
   wire        port_idle;
+  wire [ 1:0] cnt_mem_errors;
 
   mr_axi_port #(
       .DATA_W(DATA_W),
@@ -194,12 +195,14 @@ module mr_axi_port_fv (
   end
 
   // Remember the previous cycle
+  reg [ 1:0] prev_errors;
   reg        prev_live;
   reg        prev_ar_wait, prev_aw_wait, prev_w_wait;
   reg [81:0] prev_ar, prev_aw;
   reg [18:0] prev_w;
 
   always @(posedge clk) begin
+    prev_errors  <= {1'b0, m_r && (m_axi_rresp != 2'b00)} + {1'b0, m_b && (m_axi_bresp != 2'b00)};
     prev_live    <= !rst;
     prev_ar_wait <= m_axi_arvalid && !m_axi_arready;
     prev_aw_wait <= m_axi_awvalid && !m_axi_awready;
@@ -256,6 +259,9 @@ module mr_axi_port_fv (
       assert (s_wr_bvalid == ((m_axi_bvalid && dut.resp_enable) ? (4'd1 << b_client) : 4'd0));
       assert (c_b == (m_b ? (4'd1 << b_client) : 4'd0));
       if (s_wr_bvalid != 4'd0) assert (s_wr_bid == m_axi_bid[7:0]);
+
+      // Every R beat and B response other than OKAY is counted a cycle later
+      assert (cnt_mem_errors == prev_errors);
     end
   end
 

@@ -37,6 +37,7 @@ module mr_axi_port_sva #(
     input logic                       m_axi_wvalid,
     input logic                       m_axi_wready,
     input logic [                9:0] m_axi_bid,
+    input logic [                1:0] m_axi_bresp,
     input logic                       m_axi_bvalid,
     input logic                       m_axi_bready,
     input logic [                9:0] m_axi_arid,
@@ -46,10 +47,12 @@ module mr_axi_port_sva #(
     input logic                       m_axi_arready,
     input logic [                9:0] m_axi_rid,
     input logic [         DATA_W-1:0] m_axi_rdata,
+    input logic [                1:0] m_axi_rresp,
     input logic                       m_axi_rlast,
     input logic                       m_axi_rvalid,
     input logic                       m_axi_rready,
-    input logic                       resp_enable
+    input logic                       resp_enable,
+    input logic [                1:0] cnt_mem_errors
 );
 
   default clocking cb @(posedge clk);
@@ -242,6 +245,17 @@ module mr_axi_port_sva #(
   else begin
     failures++;
     $error("memory port: B of ID %h routed to %b", m_axi_bid, s_wr_bvalid);
+  end
+
+  // Every R beat and B response other than OKAY is counted a cycle later
+  a_mem_errors :
+  assert property (cnt_mem_errors == $past(
+      2'(m_r && m_axi_rresp != 2'b00) + 2'(m_b && m_axi_bresp != 2'b00)
+  ))
+    checks++;
+  else begin
+    failures++;
+    $error("memory port: %0d memory errors counted", cnt_mem_errors);
   end
 
 endmodule

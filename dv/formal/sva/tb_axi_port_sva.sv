@@ -68,6 +68,7 @@ module tb_axi_port_sva;
   logic                       m_axi_rvalid;
   logic                       m_axi_rready;
   logic                       port_idle;
+  logic [                1:0] cnt_mem_errors;
 
   mr_axi_port #(
       .DATA_W(DATA_W),
@@ -182,7 +183,7 @@ module tb_axi_port_sva;
       m_axi_rvalid = 1'b1;
       m_axi_rid = reads[pick].id;
       m_axi_rdata = {$urandom, $urandom};
-      m_axi_rresp = 2'd0;
+      m_axi_rresp = ($urandom_range(99) < 20) ? 2'($urandom_range(1, 3)) : 2'd0;
       reads[pick].beats--;
       m_axi_rlast = (reads[pick].beats == 0);
       if (m_axi_rlast) reads.delete(pick);
@@ -190,7 +191,7 @@ module tb_axi_port_sva;
     if (!m_axi_bvalid && b_waiting.size() > 0 && $urandom_range(99) < ready_pct) begin
       m_axi_bvalid = 1'b1;
       m_axi_bid = b_waiting.pop_front();
-      m_axi_bresp = 2'd0;
+      m_axi_bresp = ($urandom_range(99) < 30) ? 2'($urandom_range(1, 3)) : 2'd0;
     end
     m_axi_arready = ($urandom_range(99) < ready_pct);
     m_axi_awready = ($urandom_range(99) < ready_pct);

@@ -56,7 +56,6 @@ module tb_atomic;
   logic [        15:0] cache_rd_aseq;
   logic [        63:0] cache_rd_value;
   logic                atomic_idle;
-  logic                cnt_mem_error;
 
   mr_atomic #(
       .DATA_W(DATA_W)
@@ -103,8 +102,7 @@ module tb_atomic;
       .cache_rd_index(cache_rd_index),
       .cache_rd_aseq(cache_rd_aseq),
       .cache_rd_value(cache_rd_value),
-      .atomic_idle(atomic_idle),
-      .cnt_mem_error(cnt_mem_error)
+      .atomic_idle(atomic_idle)
   );
 
   // ------------------------------------------------------------------
@@ -615,8 +613,6 @@ module tb_atomic;
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
   end
-
-  always @(posedge clk) if (!rst) check(!cnt_mem_error, "no memory error counted");
 
   // ------------------------------------------------------------------
   // Test sequence

@@ -73,6 +73,7 @@ module tb_axi_port;
   logic                     m_axi_rvalid;
   logic                     m_axi_rready;
   logic                     port_idle;
+  logic [              1:0] cnt_mem_errors;
 
   mr_axi_port #(
       .DATA_W(DATA_W),
@@ -135,7 +136,8 @@ module tb_axi_port;
       .m_axi_rlast(m_axi_rlast),
       .m_axi_rvalid(m_axi_rvalid),
       .m_axi_rready(m_axi_rready),
-      .port_idle(port_idle)
+      .port_idle(port_idle),
+      .cnt_mem_errors(cnt_mem_errors)
   );
 
   typedef struct {
@@ -165,6 +167,24 @@ module tb_axi_port;
       v[j*32+:32] = 32'(addr * 64'd2654435761 + 64'(j) * 64'd40503) ^ 32'(addr >> 9);
     end
     return v;
+  endfunction
+
+  // Responses other than OKAY, a function of the beat or burst address, so
+  // that a client can check the response it is passed
+  function automatic logic [1:0] resp_of(input longint addr, input int percent);
+    int unsigned h;
+    h = 32'(addr * 64'd2246822519) ^ 32'(addr >> 13);
+    h = h ^ (h >> 15);
+    if (h % 100 >= percent) return 2'b00;
+    return 2'(1 + (h >> 8) % 3);
+  endfunction
+
+  function automatic logic [1:0] read_resp(input longint addr);
+    return resp_of(addr, 20);
+  endfunction
+
+  function automatic logic [1:0] write_resp(input longint addr);
+    return resp_of(addr ^ 64'h5A5A_0000, 40);
   endfunction
 
   function automatic logic [DATA_W-1:0] random_beat();
@@ -243,7 +263,8 @@ module tb_axi_port;
                   "read client %0d id %0d beat %0d data", k, e.id, e.beat));
             check(s_rd_rlast == (e.beat == e.len), $sformatf(
                   "read client %0d id %0d rlast at beat %0d", k, e.id, e.beat));
-            check(s_rd_rresp == 2'b00, "read rresp");
+            check(s_rd_rresp == read_resp(e.addr + 64'(e.beat) * 64), $sformatf(
+                  "read client %0d id %0d beat %0d rresp", k, e.id, e.beat));
             if (e.beat == e.len) begin
               rd_expect[k].delete(idx);
               rd_done_bursts++;
@@ -296,8 +317,9 @@ module tb_axi_port;
           int idx;
           idx = oldest_of(wr_expect_b[k], s_wr_bid);
           check(idx >= 0, $sformatf("write client %0d got B for unknown id %0d", k, s_wr_bid));
-          check(s_wr_bresp == 2'b00, "write bresp");
           if (idx >= 0) begin
+            check(s_wr_bresp == write_resp(wr_expect_b[k][idx].addr), $sformatf(
+                  "write client %0d id %0d bresp", k, s_wr_bid));
             check(wr_expect_b[k][idx].beat == wr_expect_b[k][idx].len + 1, $sformatf(
                   "write client %0d B before its data", k));
             wr_expect_b[k].delete(idx);
@@ -396,7 +418,7 @@ module tb_axi_port;
         m_axi_rid   <= 10'(mem_rd[pick].id);
         m_axi_rdata <= pattern(mem_rd[pick].addr + 64'(mem_rd[pick].beat) * 64);
         m_axi_rlast <= (mem_rd[pick].beat == mem_rd[pick].len);
-        m_axi_rresp <= 2'b00;
+        m_axi_rresp <= read_resp(mem_rd[pick].addr + 64'(mem_rd[pick].beat) * 64);
       end
       m_axi_rvalid  <= r_presenting;
       m_axi_arready <= ($urandom_range(0, 99) < 60);
@@ -451,13 +473,36 @@ module tb_axi_port;
           b_index = pick;
           b_presenting = 1;
           m_axi_bid   <= 10'(mem_b[pick].id);
-          m_axi_bresp <= 2'b00;
+          m_axi_bresp <= write_resp(mem_b[pick].addr);
         end
       end
       m_axi_bvalid  <= b_presenting;
       m_axi_awready <= ($urandom_range(0, 99) < 60);
       m_axi_wready  <= (mem_aw.size() != 0) && ($urandom_range(0, 99) < 75);
     end
+  end
+
+  // Count responses other than OKAY at the master, and check that each cycle's
+  // count leaves the port a cycle later
+  int unsigned errors_returned = 0;
+  int unsigned errors_counted = 0;
+  int unsigned error_pairs = 0;
+  int unsigned errors_last = 0;
+
+  always @(posedge clk) begin
+    int unsigned now;
+    now = int'(m_axi_rvalid && m_axi_rready && m_axi_rresp != 2'b00) +
+        int'(m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00);
+    if (rst) begin
+      now = 0;
+    end else begin
+      check(int'(cnt_mem_errors) == errors_last, $sformatf(
+            "%0d memory errors counted, %0d returned a cycle earlier", cnt_mem_errors, errors_last));
+      errors_counted += cnt_mem_errors;
+    end
+    errors_returned += now;
+    if (now == 2) error_pairs++;
+    errors_last = now;
   end
 
   // Reset, run to completion and compare the memory image
@@ -495,6 +540,10 @@ module tb_axi_port;
     $display("axi_port: %0d memory beats compared, %0d read beats returned out of order",
              expect_mem.size(), ooo_reads);
     if (ooo_reads == 0) check(0, "no read returned out of order");
+    $display("axi_port: %0d responses other than OKAY, %0d counted, %0d cycles with two",
+             errors_returned, errors_counted, error_pairs);
+    check(errors_counted == errors_returned, "every memory error counted");
+    check(error_pairs != 0, "an R and a B error in one cycle");
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d of %0d checks failed", errors, checks);
     $finish;

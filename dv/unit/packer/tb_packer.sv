@@ -114,7 +114,6 @@ module tb_packer;
   wire m_frame_retx;
   wire [NUM_PEERS-1:0] peer_tx_busy;
   wire packer_idle;
-  wire cnt_mem_error;
 
   mr_packer #(
       .DATA_W(DATA_W),
@@ -204,8 +203,7 @@ module tb_packer;
       .m_body_last(m_body_last),
       .m_frame_retx(m_frame_retx),
       .peer_tx_busy(peer_tx_busy),
-      .packer_idle(packer_idle),
-      .cnt_mem_error(cnt_mem_error)
+      .packer_idle(packer_idle)
   );
 
   // Check bookkeeping
@@ -336,8 +334,6 @@ module tb_packer;
   int frames_ahead = 0;
   int max_records = 0;
   int max_credit = 0;
-  int mem_errors_sent = 0;
-  int mem_errors_seen = 0;
   int retx_queue[$];
   int retx_next = -1;
   int retx_focus = -1;
@@ -591,8 +587,6 @@ module tb_packer;
           end
         end
       end
-      if (m_rd_rvalid && m_rd_rready && m_rd_rresp != 2'd0) mem_errors_sent++;
-      if (cnt_mem_error) mem_errors_seen++;
     end
   end
 
@@ -1120,8 +1114,6 @@ module tb_packer;
     foreach (peer_slots[p]) check(peer_slots[p].size() == 0, "slots left in a peer queue");
     foreach (frames[i]) check(frames[i].retired, "frame never retired");
     check(packer_idle && peer_tx_busy == '0, "packer not idle at the end");
-    check(mem_errors_seen == mem_errors_sent, $sformatf(
-          "memory errors counted %0d, returned %0d", mem_errors_seen, mem_errors_sent));
     $display("done: %0d requests, %0d frames sent, %0d flush frames, %0d reads, %0d checks",
              appended, frames_sent, frames_flushed, reads_issued, checks);
     $display("coverage: %0d frames formed ahead of their epoch, %0d records at most, credit %0d",

@@ -67,6 +67,7 @@ module tb_regs;
   logic irq_event = 1'b0;
   logic irq;
   logic [63:0] cnt_inc = '0;
+  logic [1:0] cnt_mem_errors = '0;
   logic [6*13-1:0] cnt_bytes = '0;
   logic [NUM_PEERS-1:0] peer_up;
   logic [2*NUM_PEERS-1:0] peer_state;
@@ -142,6 +143,7 @@ module tb_regs;
       .irq_event(irq_event),
       .irq(irq),
       .cnt_inc(cnt_inc),
+      .cnt_mem_errors(cnt_mem_errors),
       .cnt_bytes(cnt_bytes),
       .peer_up(peer_up),
       .peer_state(peer_state),
@@ -322,20 +324,25 @@ module tb_regs;
     if (!rst && cq_ring_reset) cq_reset_pulses++;
   end
 
-  // Counter model: 50 event counters, then six 64-bit byte counters
+  // Counter model: 50 event counters, then six 64-bit byte counters.
+  // MEM_ERRORS takes a count of 0 to 2 instead of its event bit.
   localparam int NUM_EVENT = 50;
   localparam int FIRST_BYTE = 50;
+  localparam int MEM_ERRORS = 29;
   longint counter_model[NUM_EVENT];
   longint unsigned bytes_model[6];
   bit counting = 1'b0;
   int bytes_max = 5184;
   logic [63:0] extra_inc = '0;
+  logic [1:0] extra_mem_errors = '0;
 
   always @(posedge clk) begin
     if (!rst && counting) begin
       logic [63:0] pulse;
       pulse = {$urandom, $urandom} & {$urandom, $urandom};
+      pulse[MEM_ERRORS] = 1'b0;
       cnt_inc <= pulse | extra_inc;
+      cnt_mem_errors <= 2'($urandom_range(2));
       for (int c = 0; c < NUM_EVENT; c++)
       if (pulse[c] && counter_model[c] != 'hFFFFFFFF) counter_model[c]++;
       for (int k = 0; k < 6; k++) begin
@@ -345,10 +352,75 @@ module tb_regs;
         bytes_model[k] += amount;
       end
     end else begin
-      cnt_inc   <= extra_inc;
+      cnt_inc <= extra_inc;
+      cnt_mem_errors <= extra_mem_errors;
       cnt_bytes <= '0;
     end
   end
+
+  // Follow MEM_ERRORS cycle by cycle, so that a clear in the cycle of an
+  // increment is checked to win
+  longint mem_errors_model = 0;
+  int mem_errors_clear_hits = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mem_errors_model = 0;
+    end else if (dut.u_counters.clear_valid && dut.u_counters.clear_index == 6'(MEM_ERRORS)) begin
+      if (cnt_mem_errors != 2'd0) mem_errors_clear_hits++;
+      mem_errors_model = 0;
+    end else begin
+      mem_errors_model = mem_errors_model + cnt_mem_errors;
+      if (mem_errors_model > 'hFFFFFFFF) mem_errors_model = 'hFFFFFFFF;
+    end
+  end
+
+  // Present one MEM_ERRORS count for a single cycle
+  task automatic mem_errors_pulse(input int count);
+    extra_mem_errors <= 2'(count);
+    @(posedge clk);
+    extra_mem_errors <= 2'd0;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // MEM_ERRORS adds two in a cycle, saturates without wrapping and loses to a clear
+  task automatic mem_errors_counter();
+    int addr;
+    addr = 'h0100 + 4 * MEM_ERRORS;
+    $display("counters: MEM_ERRORS counts of two, saturation and clear");
+    axil_write(addr, 0);
+    check_read("MEM_ERRORS cleared", addr, 0);
+    mem_errors_pulse(2);
+    mem_errors_pulse(1);
+    mem_errors_pulse(2);
+    check_read("MEM_ERRORS after counts of 2, 1 and 2", addr, 5);
+    $assertoff(0, dut.u_counters.u_counters_chk);
+    @(negedge clk);
+    dut.u_counters.counter_reg[MEM_ERRORS] = 32'hFFFF_FFFB;
+    mem_errors_model = 'hFFFF_FFFB;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, dut.u_counters.u_counters_chk);
+    mem_errors_pulse(2);
+    check_read("MEM_ERRORS two below saturation", addr, 'hFFFF_FFFD);
+    mem_errors_pulse(1);
+    check_read("MEM_ERRORS one below saturation", addr, 'hFFFF_FFFE);
+    mem_errors_pulse(2);
+    check_read("MEM_ERRORS saturated by a count of two", addr, 'hFFFF_FFFF);
+    mem_errors_pulse(2);
+    check_read("MEM_ERRORS held at saturation", addr, 'hFFFF_FFFF);
+    extra_mem_errors <= 2'd2;
+    axil_write(addr, 0);
+    repeat (3) @(posedge clk);
+    extra_mem_errors <= 2'd0;
+    repeat (2) @(posedge clk);
+    checks++;
+    if (mem_errors_clear_hits == 0) fail("no MEM_ERRORS clear met an increment");
+    check_read("MEM_ERRORS counted from its clear", addr, mem_errors_model);
+    checks++;
+    if (mem_errors_model >= 'hFFFF_FFFF || mem_errors_model == 0)
+      fail($sformatf("MEM_ERRORS model %0d after the clear", mem_errors_model));
+  endtask
 
   // Byte counters: the low word read captures the high word, carries, and clears
   task automatic byte_counters();
@@ -663,6 +735,7 @@ module tb_regs;
     repeat (500) @(posedge clk);
     counting = 1'b0;
     repeat (2) @(posedge clk);
+    counter_model[MEM_ERRORS] = mem_errors_model;
     for (int c = 0; c < NUM_EVENT; c++) check_read("counter", 'h0100 + 4 * c, counter_model[c]);
     for (int k = 0; k < 6; k++) begin
       check_read("byte counter low", 'h0100 + 4 * (FIRST_BYTE + 2 * k),
@@ -694,6 +767,7 @@ module tb_regs;
     repeat (5) @(posedge clk);
     extra_inc <= '0;
     check_read("counter 3 saturated", 'h0100 + 4 * 3, 'hFFFFFFFF);
+    mem_errors_counter();
 
     // Key table
     $display("key table");

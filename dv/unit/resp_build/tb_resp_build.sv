@@ -65,7 +65,6 @@ module tb_resp_build;
   logic [          4:0] cache_rd_index;
   logic [         15:0] cache_rd_aseq;
   logic [         63:0] cache_rd_value;
-  logic                 cnt_mem_error;
 
   mr_resp_build #(
       .DATA_W(DATA_W),
@@ -120,8 +119,7 @@ module tb_resp_build;
       .m_body_data(m_body_data),
       .m_body_last(m_body_last),
       .peer_resp_busy(peer_resp_busy),
-      .resp_idle(resp_idle),
-      .cnt_mem_error(cnt_mem_error)
+      .resp_idle(resp_idle)
   );
 
   // ------------------------------------------------------------------
@@ -422,7 +420,6 @@ module tb_resp_build;
         if (body_streaming) check(m_body_valid, "RESP body streams without a gap");
         else if (cycle - taken_cycle > 3) check(m_body_valid, "RESP body starts in time");
       end
-      check(!cnt_mem_error, "no memory error counted");
       if (s_desc_valid && !s_desc_dup) check(s_desc_ready, "original descriptor always fits");
       if (s_job_valid && !s_job_dup) check(s_job_ready, "original job always taken");
       if (m_frame_valid && m_frame_ready) begin

@@ -50,7 +50,6 @@ module tb_resp_land;
   logic [4:0] result_index;
   logic [63:0] result_value;
   logic land_idle;
-  logic cnt_mem_error;
 
   mr_resp_land #(
       .DATA_W(DATA_W),
@@ -93,8 +92,7 @@ module tb_resp_land;
       .result_valid(result_valid),
       .result_index(result_index),
       .result_value(result_value),
-      .land_idle(land_idle),
-      .cnt_mem_error(cnt_mem_error)
+      .land_idle(land_idle)
   );
 
   int checks = 0;
@@ -446,7 +444,6 @@ module tb_resp_land;
     check(landed == frames.size(), "every frame landed");
     check(b_pending.size() == 0 && aw_queue.size() == 0, "no write left open");
     check(land_idle, "idle at the end");
-    check(!cnt_mem_error, "no memory error counted");
     $display("tb_resp_land: %0d frames, %0d bursts, %0d bytes, %0d results, %0d checks", landed,
              bursts, exp_mem.size(), results_seen, checks);
     if (errors == 0 && checks > 0) $display("TEST PASSED");

@@ -78,7 +78,6 @@ module tb_responder;
   logic [NUM_PEERS-1:0] peer_req_busy;
   logic                 responder_idle;
   logic                 cnt_dup_no_space;
-  logic                 cnt_mem_error;
 
   mr_responder #(
       .DATA_W(DATA_W),
@@ -145,8 +144,7 @@ module tb_responder;
       .atom_frame_busy(atom_frame_busy),
       .peer_req_busy(peer_req_busy),
       .responder_idle(responder_idle),
-      .cnt_dup_no_space(cnt_dup_no_space),
-      .cnt_mem_error(cnt_mem_error)
+      .cnt_dup_no_space(cnt_dup_no_space)
   );
 
   // ------------------------------------------------------------------
@@ -655,7 +653,6 @@ module tb_responder;
         end
         descs_taken++;
       end
-      check(!cnt_mem_error, "no memory error counted");
     end
   end
 
