@@ -82,14 +82,19 @@ Block                  Holds
 
 ``sq_ring_reset`` and ``cq_ring_reset`` pulse for one cycle on a write of
 SQ_SIZE and CQ_SIZE. ``cnt_inc`` has one bit per counter index, and each bit
-of an event counter adds one in that cycle. ``cnt_bytes`` adds up to 8,191
-bytes a cycle to each byte counter. A byte counter adds into its low word and
-carries into the high word a cycle later, so a read of the low word captures
-the high word with that carry added, and the pair read is always one value.
-``irq_event`` from commit sets IRQ_STATUS[0].
+of an event counter adds one in that cycle. MEM_ERRORS ignores its bit and
+adds ``cnt_mem_errors`` (0 to 2) instead. Because a count of two could carry
+past all ones, MEM_ERRORS is set to all ones on a count when its top 31 bits
+are ones, which keeps the saturation test to one AND beside the add.
+``cnt_bytes`` adds up to 8,191 bytes a cycle to each byte counter. A byte
+counter adds into its low word and carries into the high word a cycle later,
+so a read of the low word captures the high word with that carry added, and
+the pair read is always one value. ``irq_event`` from commit sets
+IRQ_STATUS[0].
 
-Each lane gathers its events into a 64-bit ``cnt_inc`` and six 13-bit
-``cnt_bytes`` lanes, and every event leaves its unit from a register:
+Each lane gathers its events into a 64-bit ``cnt_inc``, the 2-bit
+``cnt_mem_errors`` and six 13-bit ``cnt_bytes`` lanes, and every event leaves
+its unit from a register:
 
 =========================  ====================================================
 Unit                       Events
@@ -111,13 +116,17 @@ Unit                       Events
                            queue entry
 ``mr_reliability``         RETRANSMITS as the first beat of a frame sent again
                            is reported
+``mr_axi_port``            the MEM_ERRORS count on ``cnt_mem_errors``, one for
+                           each R beat and B response other than OKAY that
+                           the master takes, a cycle after the handshake
 =========================  ====================================================
 
 The lane routes the frame length to the byte lane of the frame's type, and
 the byte counter adds it to its low word, so no stage holds more than one
 32-bit add. ``mr_lane_counters_chk`` checks that every accepted frame has
 one type, that bytes come only with their frame, that each bad ACK PSN lies
-on one side, and that no more frames are sent again than were handed on.
+on one side, that no more frames are sent again than were handed on, and
+that the MEM_ERRORS count equals the errors of the master's previous cycle.
 
 A key word is written in the cycle that ``bvalid`` rises, so a WQE that the
 decoder takes in the cycle of the B handshake or later is checked against
@@ -954,6 +963,12 @@ named by the top bits. Read data is passed with ``s_rd_rvalid[client]``;
 Write bursts are granted whole on AW, and W beats follow AW order, so a
 client presents W beats in the order of its AWs.
 
+The port counts the memory errors of all clients. It registers the number
+of R and B handshakes of the cycle whose response is not OKAY (0 to 2,
+because an R beat and a B response can fall in one cycle) and drives it on
+``cnt_mem_errors``. The clients use the data as returned and leave
+``rresp`` and ``bresp`` unread.
+
 Commit (``mr_commit``)
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1521,7 +1536,9 @@ The register map is the same. The peer table has 128 entries (0x1000 to
 ports. ``cnt_inc`` becomes ``cnt_add`` with two bits a counter (0 to 2 a
 cycle), the sum of both lanes' bits and the shared units' bits. WQE_ERRORS
 takes both decoder ways. A counter adds ``cnt_add`` in one 32-bit add and
-saturates at all ones. STATUS.IDLE needs both lanes idle.
+saturates at all ones. MEM_ERRORS adds the sum of both lanes'
+``cnt_mem_errors`` (0 to 4) and saturates once its top 30 bits are ones.
+STATUS.IDLE needs both lanes idle.
 
 Each lane pulses ``hw_down_*`` on its own port. Both set a pending bit per
 peer in the register file, and one pending bit a cycle is served, found by

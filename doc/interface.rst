@@ -238,8 +238,7 @@ Index  Name                  Counts
 26     RETRANSMITS           REQ frames sent again
 27     TIMEOUTS              retransmit timer expiries
 28     CQ_FULL_STALLS        cycles commit waits on a full completion ring
-29     MEM_ERRORS            R beats and B responses other than OKAY, except those of
-                             ring reads and CQE writes, at most one a cycle
+29     MEM_ERRORS            R beats and B responses other than OKAY
 30     RX_ACK_UNSENT         the part of RX_BAD_ACK whose ACK PSN is at or above
                              the sent PSN and less than 2\ :sup:`23` above it
 31     RX_ACK_RETIRED        the rest of RX_BAD_ACK's out-of-range ACK PSNs
@@ -293,8 +292,11 @@ first beat. Their sum therefore leads RETRANSMITS while such a frame waits,
 and it stays above RETRANSMITS when the destination leaves UP before the
 frame is sent, because the frame is then dropped. While the engine is idle
 and no destination has left UP, RETRANSMITS equals RETX_TIMEOUT + RETX_SACK.
-In the large build every counter counts the events of both ports, so it can
-rise by two in a cycle.
+
+MEM_ERRORS counts every R beat and B response other than OKAY that the AXI4
+master takes, ring reads and CQE writes included, so it rises by two in a
+cycle that has both. In the large build every counter counts the events of
+both ports, so it can rise by two in a cycle, and MEM_ERRORS by four.
 
 Interrupt
 ~~~~~~~~~
