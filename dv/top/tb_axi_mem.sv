@@ -121,18 +121,22 @@ module tb_axi_mem #(
           NODE, client, line * 64, outside));
   endfunction
 
-  // Decide once a cycle whether the R beat and B response presented in it are errors, so that
-  // R and B errors meet in one cycle. Error cycles come in runs that go on with one half and
-  // start so that the set percentage of cycles are in a run, so that errors of two clients
-  // follow each other. Nothing is drawn while errors are off, to keep the random stream of
-  // every other test as it was.
+  // Decide once a cycle whether the R beat and B response presented in it are errors. Error
+  // cycles come in runs that go on with one half, so that errors of two clients follow each
+  // other, and start so that about the set percentage of cycles are in a run. A run starts
+  // with one half in a cycle that presents both an R beat and a B response, because such
+  // cycles are few and R and B errors must meet in them. Nothing is drawn while errors are
+  // off, to keep the random stream of every other test as it was.
   bit error_run;
+  int b_next;
+  bit r_next;
 
-  function automatic void draw_error_cycle();
+  function automatic void draw_error_cycle(bit both);
     int pct = mem_error_pct[NODE];
     if (pct <= 0) error_run = 0;
     else if (pct >= 100) error_run = 1;
     else if (error_run) error_run = chance(50);
+    else if (both) error_run = chance(50);
     else error_run = $urandom_range(9999) < 5000 * pct / (100 - pct);
   endfunction
 
@@ -270,24 +274,17 @@ module tb_axi_mem #(
       check(beats.size() < 1024, $sformatf("node %0d W beats far ahead of AW", NODE));
 
       // B channel
-      draw_error_cycle();
+      b_next = -1;
       if (bvalid && bready) begin
         bvalid <= 0;
         note_response(bresp, b_current.addr, 1);
         log_access(MEM_B, b_current);
       end
-      if ((!bvalid || bready) && !mem_hold_b[NODE] && chance(mem_valid_pct[NODE])) begin
-        automatic int k = pick(responses, 1);
-        if (k >= 0) begin
-          b_current = responses[k];
-          bid <= 10'(responses[k].id);
-          bresp <= draw_resp();
-          bvalid <= 1;
-          responses.delete(k);
-        end
-      end
+      if ((!bvalid || bready) && !mem_hold_b[NODE] && chance(mem_valid_pct[NODE]))
+        b_next = pick(responses, 1);
 
       // R channel, one burst at a time
+      r_next = 0;
       if (rvalid && rready) begin
         rvalid <= 0;
         note_response(rresp, reads[read_current].addr + 64 * reads[read_current].done, 0);
@@ -300,14 +297,25 @@ module tb_axi_mem #(
       end
       if ((!rvalid || rready) && chance(mem_valid_pct[NODE])) begin
         if (read_current < 0) read_current = pick(reads, 0);
-        if (read_current >= 0) begin
-          automatic burst_t b = reads[read_current];
-          rid <= 10'(b.id);
-          rdata <= memories[NODE].read_line((b.addr >> 6) + b.done);
-          rresp <= draw_resp();
-          rlast <= (b.done + 1 == b.beats);
-          rvalid <= 1;
-        end
+        r_next = read_current >= 0;
+      end
+
+      // Present the next B response and R beat
+      draw_error_cycle(b_next >= 0 && r_next);
+      if (b_next >= 0) begin
+        b_current = responses[b_next];
+        bid <= 10'(responses[b_next].id);
+        bresp <= draw_resp();
+        bvalid <= 1;
+        responses.delete(b_next);
+      end
+      if (r_next) begin
+        automatic burst_t b = reads[read_current];
+        rid <= 10'(b.id);
+        rdata <= memories[NODE].read_line((b.addr >> 6) + b.done);
+        rresp <= draw_resp();
+        rlast <= (b.done + 1 == b.beats);
+        rvalid <= 1;
       end
 
       note_error_cycle();
