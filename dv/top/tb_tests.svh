@@ -1230,6 +1230,7 @@ endtask
 `include "tb_ack_hole_tests.svh"
 `include "tb_dispatch_tests.svh"
 `include "tb_mem_error_tests.svh"
+`include "tb_bad_ack_tests.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1306,6 +1307,7 @@ task automatic run_test(string name);
       if (!found) run_rx_corpus_test(name, found);
       if (!found) run_reset_port_test(name, found);
       if (!found) run_dispatch_test(name, found);
+      if (!found) run_bad_ack_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
