@@ -488,8 +488,12 @@ package mr_host_pkg;
       end
     endtask
 
+    // Clear counters 0 to 29, noting the memory errors that MEM_ERRORS restarts from
     task clear_counters();
-      for (int i = 0; i < NUM_COUNTERS; i++) write_reg(REG_COUNTERS + 4 * i, 0);
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        write_reg(REG_COUNTERS + 4 * i, 0);
+        if (i == CNT_MEM_ERRORS) mem_errors_base[node] = mem_errors[node];
+      end
     endtask
 
     // Counters from index 30 that the bench checks, each byte counter by its low word

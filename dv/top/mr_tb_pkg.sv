@@ -1909,8 +1909,8 @@ package mr_tb_pkg;
 
   // Error responses: about this percentage of R beats and B responses is answered SLVERR or
   // DECERR, with the data still read and written as for OKAY. Each memory model counts the error
-  // responses taken at its port since its engine's reset (mem_errors), and clear_all_counters
-  // notes the count that MEM_ERRORS restarts from (mem_errors_base).
+  // responses taken at its port since its engine's reset (mem_errors), and the host notes the
+  // count that MEM_ERRORS restarts from when it clears the counters (mem_errors_base).
   localparam int MEM_CLIENTS = 10;
 
   int mem_error_pct[MAX_NODES];

@@ -1,5 +1,7 @@
 // Memory error tests, included in tb_tests
 
+localparam int MEM_ERROR_REQUESTS = 96;
+
 // Wait until no frame, AXI channel or memory burst has been busy for a while
 task automatic wait_bench_quiet(int quiet = 200, int limit = 100000);
   longint unsigned deadline = net.cycle + limit;
@@ -56,7 +58,6 @@ endfunction
 // its response, so every CQE, atomic result and memory image is checked as without errors.
 // MEM_ERRORS of each engine must equal the errors its memory model sent in each round.
 task automatic test_mem_errors();
-  localparam int REQUESTS = 96;
   int rounds;
   int pct;
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
@@ -77,7 +78,8 @@ task automatic test_mem_errors();
     // Post every request of the round with one doorbell on each engine
     for (int n = 0; n < NODES; n++) begin
       wqe list[$];
-      for (int i = 0; i < REQUESTS; i++) list.push_back(mem_error_request(n, (n + 1) % NODES, i));
+      for (int i = 0; i < MEM_ERROR_REQUESTS; i++)
+      list.push_back(mem_error_request(n, (n + 1) % NODES, i));
       post_all(n, list);
     end
     finish_atomic_episode(label);

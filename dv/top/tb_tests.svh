@@ -176,7 +176,6 @@ task automatic clear_all_counters();
     end
     base_rx[n] = net.rx_delivered[n];
     base_wqe_errors[n] = count_wqe_errors(n);
-    mem_errors_base[n] = mem_errors[n];
     net.retx_counted[n] = net.retx_frames[n];
     for (int c = 0; c < NUM_COUNTER_INDEXES; c++) counter_expect[n][c] = -2;
   end
