@@ -145,7 +145,7 @@ module tb_axi_mem #(
     return $urandom_range(1) ? 2'b10 : 2'b11;
   endfunction
 
-  // Count an error response taken at the port
+  // Count a response taken at the port, and note it when it is an error
   function automatic void note_response(bit [1:0] resp, longint unsigned addr, bit write);
     int client = mem_client(addr, write);
     mem_responses[NODE]++;
