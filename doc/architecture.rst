@@ -267,9 +267,13 @@ the REQ frame stream.
   peer is held until then, and a peer never gets more frames than its
   window allows. The peer whose turn it is keeps it across that wait and
   across picks that formation aborts for payload buffer room
-  (``abort_room``), so the scheduler picks no other peer meanwhile. A round
-  adds to every ready peer's deficit in one cycle, which keeps small quanta
-  from costing a cycle per peer and round.
+  (``abort_room``), so the scheduler picks no other peer meanwhile. Any
+  other abort ends the turn and marks the peer blocked (``blocked_reg``)
+  until it forms a frame, its queue empties or it opens. A blocked peer
+  keeps its deficit and is still picked in its order, but rounds leave it
+  out, so its credit never holds off a round that the other peers need. A
+  round adds to every ready peer's deficit in one cycle, which keeps small
+  quanta from costing a cycle per peer and round.
 * Formation pops the chosen peer's queue one slot a cycle, reads the WQE
   image, and stops before a record that would exceed 64 records, the MTU
   budget of REQ data or of response data, the peer's response credit, or

@@ -656,6 +656,12 @@ them all at or below zero is followed by one that adds twice as much, up to
 two destinations stay ready, the bytes of their REQ frames, less 64 bytes a
 frame, differ by less than two frames of 5,184 bytes plus twice DRR_QUANTUM.
 
+A destination whose first queued request cannot join a frame yet, because it
+belongs to a later fence epoch or needs response credit that the destination
+does not have, ends its turn there and keeps its deficit. It is still offered
+turns in its order, but it counts as not ready for rounds until a frame of it
+is formed.
+
 REQ frames take consecutive PSNs per destination, starting at OPEN_PSN when
 the peer goes UP, modulo 2\ :sup:`24`. They leave in PSN order. A destination has at
 most 256 frames from its oldest unretired PSN to the last PSN sent, counting

@@ -42,6 +42,7 @@ module mr_tx_sched #(
   reg signed [DEF_W-1:0] deficit_reg[0:NUM_PEERS-1];
   reg [PEER_W-1:0] cur_reg;
   reg turn_reg;
+  reg [NUM_PEERS-1:0] blocked_reg;
   reg [DEF_W-1:0] round_add_reg;
   reg pick_valid_reg;
   reg [PEER_W-1:0] pick_peer_reg;
@@ -82,9 +83,10 @@ module mr_tx_sched #(
 
   // The current peer keeps its turn while it is ready and in credit, and waits out its own
   // frame in formation or before the push. A new round starts only when no ready peer has
-  // credit left.
+  // credit left, leaving out blocked peers.
   wire cur_turn = turn_reg && ready[cur_reg] && credit[cur_reg];
-  wire round = !(|flushable) && !cur_turn && !(|(ready & credit)) && (|ready);
+  wire [NUM_PEERS-1:0] round_ready = ready & ~blocked_reg;
+  wire round = !(|flushable) && !cur_turn && !(|(round_ready & credit)) && (|round_ready);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -130,7 +132,7 @@ module mr_tx_sched #(
       if (pick_take && pick_visit_reg) begin
         cur_reg  <= pick_peer_reg;
         turn_reg <= 1'b1;
-      end else if (!cur_turn) begin
+      end else if (!cur_turn || (abort_valid && !abort_room && abort_peer == cur_reg)) begin
         turn_reg <= 1'b0;
       end
 
@@ -145,16 +147,24 @@ module mr_tx_sched #(
     for (p = 0; p < NUM_PEERS; p = p + 1) begin
       if (rst || (peer_open_valid && peer_open_index == p[PEER_W-1:0])) begin
         deficit_reg[p] <= {DEF_W{1'b0}};
-      end else if (abort_valid && abort_peer == p[PEER_W-1:0]) begin
-        // Keep the turn of a pick that waits for buffer room, and end it on any other abort
-        if (!abort_room && credit[p]) deficit_reg[p] <= {DEF_W{1'b0}};
       end else if (close_valid && close_peer == p[PEER_W-1:0]) begin
         deficit_reg[p] <= deficit_reg[p] - $signed({{(DEF_W - 13) {1'b0}}, close_bytes});
-      end else if (round && ready[p]) begin
+      end else if (round && round_ready[p]) begin
         deficit_reg[p] <= deficit_reg[p] + $signed(round_add_reg);
       end else if (!nonempty[p]) begin
         // An idle peer holds one quantum, so it is picked as soon as it is ready
         deficit_reg[p] <= $signed(quantum);
+      end
+
+      // Block a peer whose pick formation aborts for anything but buffer room (a request of a
+      // later epoch first, or no response credit). It keeps its deficit and is still tried in
+      // its order, but it stays out of rounds until it forms a frame, because its credit would
+      // otherwise hold off a round that the peers it waits for may need.
+      if (rst || (peer_open_valid && peer_open_index == p[PEER_W-1:0]) || !nonempty[p] ||
+          (close_valid && close_peer == p[PEER_W-1:0])) begin
+        blocked_reg[p] <= 1'b0;
+      end else if (abort_valid && abort_peer == p[PEER_W-1:0]) begin
+        blocked_reg[p] <= !abort_room;
       end
     end
   end
