@@ -82,8 +82,9 @@ module mr_tx_sched #(
   end
 
   // The current peer keeps its turn while it is ready and in credit, and waits out its own
-  // frame in formation or before the push. A new round starts only when no ready peer has
-  // credit left, leaving out blocked peers.
+  // frame in formation or before the push. An abort for anything but buffer room ends the
+  // turn. A new round starts only when no ready peer has credit left, leaving out blocked
+  // peers.
   wire cur_turn = turn_reg && ready[cur_reg] && credit[cur_reg];
   wire [NUM_PEERS-1:0] round_ready = ready & ~blocked_reg;
   wire round = !(|flushable) && !cur_turn && !(|(round_ready & credit)) && (|round_ready);
@@ -156,10 +157,10 @@ module mr_tx_sched #(
         deficit_reg[p] <= $signed(quantum);
       end
 
-      // Block a peer whose pick formation aborts for anything but buffer room (a request of a
-      // later epoch first, or no response credit). It keeps its deficit and is still tried in
-      // its order, but it stays out of rounds until it forms a frame, because its credit would
-      // otherwise hold off a round that the peers it waits for may need.
+      // Block a peer at an abort for anything but buffer room (a request of a later epoch
+      // first, or no response credit). It keeps its deficit and is still picked in its order,
+      // but it stays out of rounds until it forms a frame, because its credit would otherwise
+      // hold off a round that the peers it waits for may need.
       if (rst || (peer_open_valid && peer_open_index == p[PEER_W-1:0]) || !nonempty[p] ||
           (close_valid && close_peer == p[PEER_W-1:0])) begin
         blocked_reg[p] <= 1'b0;
