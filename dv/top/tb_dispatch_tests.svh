@@ -55,35 +55,44 @@ task automatic test_mtu_lowered();
   check_counters("mtu_lowered");
 endtask
 
-// Check node 0's REQ frames from index first against deficit round robin while every
-// destination is backlogged: from the first frame of the last destination to start, while each
-// still has a full frame of records to send (totals and fulls give the records of each
-// destination and of its full frame). Bytes are frame lengths less the 64 header bytes. Turns
-// are checked only where every request fills a frame, because only then are the queues known
-// to stay ready.
+// Check node 0's REQ frames from index first up to index last (the end of the log when last is
+// negative) against deficit round robin while every destination is backlogged: from the first
+// frame of the last destination to start, while each still has a full frame of records to send
+// (totals and fulls give the records of each destination and of its full frame). Bytes are frame
+// lengths less the 64 header bytes. Any run of frames inside that window is an interval in which
+// the destinations stay ready, so the share bound is checked on every such run, not only on the
+// runs from the start of the window. Turns are checked only where every request fills a frame,
+// because only then are the queues known to stay ready.
 function automatic void drr_check(string label, int first, int quantum, int dests[], int totals[],
-                                 int fulls[], bit check_turns);
+                                 int fulls[], bit check_turns, int last = -1);
   int q = (quantum == 0) ? 1 : quantum;
   int body_max = MAX_FRAME - 64;
-  int share_most = 2 * MAX_FRAME + 2 * q;
+  int share_limit = 2 * MAX_FRAME + 2 * q;
   int turn_most = ((q > 64) ? q : 64) + 2 * body_max;
   int turn_least = q - body_max;
+  int stop = (last < 0 || last > review_tx[0].size()) ? review_tx[0].size() : last;
   longint served[] = new[dests.size()];
   int records[] = new[dests.size()];
+  longint lead_most[][] = new[dests.size()];
+  longint lead_least[][] = new[dests.size()];
   int started = 0;
   int turn_dest = -1;
   longint turn_bytes = 0;
   longint turn_peak = 0;
   longint turn_short = -1;
   longint spread_peak = 0;
+  int spread_first = 0, spread_second = 0;
   int frames = 0;
   int turns = 0;
   string order = "";
 
-  for (int i = first; i < review_tx[0].size(); i++) begin
+  foreach (dests[j]) begin
+    lead_most[j]  = new[dests.size()];
+    lead_least[j] = new[dests.size()];
+  end
+  for (int i = first; i < stop; i++) begin
     frame f = review_tx[0][i];
     int k = -1;
-    longint most, least;
     foreach (dests[j]) if (is_request(f, dests[j])) k = j;
     if (k < 0) continue;
     if (records[k] == 0) started++;
@@ -103,14 +112,19 @@ function automatic void drr_check(string label, int first, int quantum, int dest
     order = {order, string'(8'("A" + k))};
     if (turn_bytes > turn_peak) turn_peak = turn_bytes;
 
-    // Compare the bytes served so far
-    most  = served[0];
-    least = served[0];
-    foreach (served[j]) begin
-      if (served[j] > most) most = served[j];
-      if (served[j] < least) least = served[j];
+    // Track each pair's lead, whose range is the largest difference over any run of frames
+    foreach (served[a])
+    foreach (served[b])
+    if (a != b) begin
+      longint lead = served[a] - served[b];
+      if (lead > lead_most[a][b]) lead_most[a][b] = lead;
+      if (lead < lead_least[a][b]) lead_least[a][b] = lead;
+      if (lead_most[a][b] - lead_least[a][b] > spread_peak) begin
+        spread_peak   = lead_most[a][b] - lead_least[a][b];
+        spread_first  = dests[a];
+        spread_second = dests[b];
+      end
     end
-    if (most - least > spread_peak) spread_peak = most - least;
     if (totals[k] - records[k] < fulls[k]) break;
   end
   $display("[%0t] %s: %0d frames in %0d turns while backlogged, order %s", $time, label, frames,
@@ -124,8 +138,11 @@ function automatic void drr_check(string label, int first, int quantum, int dest
     check(turn_short < 0 || turn_short >= turn_least, $sformatf(
           "%s: shortest complete turn %0d bytes, at least %0d", label, turn_short, turn_least));
   end
-  check(spread_peak <= share_most, $sformatf(
-        "%s: byte shares apart by up to %0d, at most %0d", label, spread_peak, share_most));
+  $display("[%0t] %s: shares of destinations %0d and %0d apart by up to %0d bytes over a run of frames, limit %0d",
+           $time, label, spread_first, spread_second, spread_peak, share_limit);
+  check(spread_peak < share_limit, $sformatf(
+        "%s: byte shares of destinations %0d and %0d apart by up to %0d over a run of frames, less than %0d",
+        label, spread_first, spread_second, spread_peak, share_limit));
 endfunction
 
 // Equal 4 KB PUTs to three destinations, posted one destination after the other
@@ -145,10 +162,57 @@ task automatic drr_equal_round(int quantum, int count);
   drr_check(label, first, quantum, dests, totals, '{1, 1, 1}, 1);
 endtask
 
-// One 4 KB PUT to A for every 64 PUTs of 16 bytes to B, with TX unpaced and fast memory. B's
-// first two frames are queued ahead of A's PUTs, so that B stays backlogged from the start.
-task automatic drr_mixed_round(int quantum, int groups);
-  string label = $sformatf("drr_share mixed frames, DRR_QUANTUM %0d", quantum);
+// Equal 4 KB PUTs to three destinations in fence epochs, a FENCE on the first PUT of each. The
+// frames of an epoch are formed while the epoch before it drains, so they wait formed behind the
+// fence. Each epoch is checked on its own, because no frame of an epoch leaves before every frame
+// of the epochs before it.
+task automatic drr_fenced_round(int quantum, int count, int epochs);
+  string label = $sformatf("drr_share fenced epochs, DRR_QUANTUM %0d", quantum);
+  int dests[] = '{1, 2, 3};
+  int totals[] = '{count, count, count};
+  int first = review_tx[0].size();
+  int starts[] = new[epochs + 1];
+  int records[] = new[dests.size()];
+  int latest = 0;
+  bit in_order = 1;
+  wqe list[$];
+  hosts[0].write_reg(REG_DRR_QUANTUM, quantum);
+  for (int e = 0; e < epochs; e++)
+  foreach (dests[j])
+  for (int i = 0; i < count; i++)
+  list.push_back(make_put(0, dests[j], 4096, 4096 * (i % 3), 4096 * (i % 3), 0, j == 0 && i == 0));
+  $display("[%0t] %s: %0d epochs of %0d PUTs of 4096 bytes to each of 3 destinations", $time,
+           label, epochs, count);
+  post_all(0, list);
+  finish_episode(label);
+
+  // Split the frames at the first frame of each epoch
+  foreach (starts[e]) starts[e] = review_tx[0].size();
+  starts[0] = first;
+  for (int i = first; i < review_tx[0].size(); i++) begin
+    frame f = review_tx[0][i];
+    int k = -1;
+    int epoch;
+    foreach (dests[j]) if (is_request(f, dests[j])) k = j;
+    if (k < 0) continue;
+    epoch = records[k] / count;
+    records[k] += f.b[62];
+    if (epoch < latest) in_order = 0;
+    if (epoch > latest && epoch < epochs) begin
+      latest = epoch;
+      starts[epoch] = i;
+    end
+  end
+  check(in_order, $sformatf("%s: the frames leave epoch by epoch", label));
+  for (int e = 0; e < epochs; e++)
+  drr_check($sformatf("%s, epoch %0d", label, e), starts[e], quantum, dests, totals, '{1, 1, 1},
+            0, starts[e+1]);
+endtask
+
+// One 4 KB PUT to A for every 64 PUTs of 16 bytes to B. B's first two frames are queued ahead of
+// A's PUTs, so that B stays backlogged from the start.
+task automatic drr_mixed_round(int quantum, int groups, string setting);
+  string label = $sformatf("drr_share mixed frames, DRR_QUANTUM %0d, %s", quantum, setting);
   int dests[] = '{1, 2};
   int totals[] = '{groups, 64 * groups};
   int first = review_tx[0].size();
@@ -170,6 +234,7 @@ endtask
 // Service order and byte shares of backlogged destinations under deficit round robin
 task automatic test_drr_share();
   int equal_quanta[3] = '{0, 4096, 16384};
+  int fenced_quanta[2] = '{0, 4096};
   int mixed_quanta[3] = '{4096, 2048, 256};
   check(NODES >= 4, "drr_share runs with at least four engines");
   if (NODES < 4) return;
@@ -177,14 +242,20 @@ task automatic test_drr_share();
   fill_all();
   review_start();
   foreach (equal_quanta[i]) drr_equal_round(equal_quanta[i], 12);
+  foreach (fenced_quanta[i]) drr_fenced_round(fenced_quanta[i], 12, 3);
 
+  // Mix frame sizes while payload reads hold frames in formation
+  hosts[0].write_reg(REG_HOLD, 64);
+  drr_mixed_round(2048, 14, "memory latency 115, TX paced");
+
+  // Mix frame sizes with fast memory and TX unpaced
   for (int n = 0; n < NODES; n++) begin
     mem_latency[n] = 4;
     mem_jitter[n]  = 4;
   end
   mac_tx_unpaced[0] = 1;
-  hosts[0].write_reg(REG_HOLD, 64);
-  foreach (mixed_quanta[i]) drr_mixed_round(mixed_quanta[i], 14);
+  foreach (mixed_quanta[i])
+  drr_mixed_round(mixed_quanta[i], 14, "memory latency 4 to 8, TX unpaced");
   mac_tx_unpaced[0] = 0;
   check_counters("drr_share");
 endtask
