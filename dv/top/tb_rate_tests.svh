@@ -173,8 +173,11 @@ task automatic test_rate_steady();
   int first_frame = -1, end_frame = -1;
   longint unsigned bytes = 0, records = 0, cycles, all_bytes = 0;
   real wire_pct, goodput_pct, all_pct;
+  real floor_pct;
+  bit has_floor;
 
   if (!$value$plusargs("EPISODES=%d", episodes)) episodes = 16;
+  has_floor = $value$plusargs("RATE_FLOOR=%f", floor_pct);
   mode = use_inline ? "inline" : "non-inline";
   if (fenced) mode = {mode, ", one fence per episode"};
   if (repost) mode = {mode, ", reposted as slots free"};
@@ -268,10 +271,16 @@ task automatic test_rate_steady();
     $display("[%0t] rate_steady: %0d doorbells for %0d episodes", $time, doorbell_log.size(),
              episodes);
 
-    // Only the non-inline rate with a doorbell per episode has a target
+    // Only the non-inline rate with a doorbell per episode has a target. A floor given with
+    // +RATE_FLOOR is the figure that the previous release measured on the same bench, and it
+    // holds a rate without a target from falling back.
     if (!use_inline && !fenced && !repost)
       check(wire_pct >= 90.0, $sformatf(
             "wire rate %0.1f%% reaches 90%% of 200 Gb/s", wire_pct));
+    else if (has_floor)
+      check(wire_pct >= floor_pct, $sformatf(
+            "wire rate %0.2f%% (%s) holds the regression floor of %0.1f%%, the previous release's figure on this bench (not a target)",
+            wire_pct, mode, floor_pct));
     else $display("[%0t] rate_steady: figure is informational, no target", $time);
   end
   port_monitor_on = 0;
