@@ -106,9 +106,8 @@ Unit                       Events
                            first beat), a cycle after the last beat
 ``mr_rel_ack``             RX_BAD_ACK, and RX_ACK_UNSENT or RX_ACK_RETIRED from
                            bit 23 of the ACK PSN minus the sent PSN
-``mr_rel_retx``            RETX_TIMEOUT or RETX_SACK as a frame leaves the
-                           output queue for the packer, the cause kept in the
-                           queue entry
+``mr_rel_retx``            RETX_TIMEOUT or RETX_SACK as the packer takes a
+                           frame, the cause kept with the offer
 ``mr_reliability``         RETRANSMITS as the first beat of a frame sent again
                            is reported
 =========================  ====================================================
@@ -316,7 +315,9 @@ sequence and REQ units. Records are laid out from unit 0 of the spare
 region and carry frame number 32, one past the frame table, which sends
 their header writes and payload reads to two spare banks. A marker closes
 the frame as for a new one. New records can be split around the records of
-a frame sent again, because each record names its frame.
+a frame sent again, because each record names its frame. The unit pulses ``retx_issued``
+a cycle after the payload fetch reports the spare frame's marker issued,
+which ends the build hold in reliability.
 
 =====================  =========  ============================================
 Spare region           Value      Reason
@@ -378,12 +379,15 @@ PSN is below 255 and below the peer's credit window.
 * ``m_retx_*`` to the packer: send again the frame ``m_retx_psn`` of
   ``m_retx_peer``, whose slots are ``m_retx_count`` slots from
   ``m_retx_head_slot`` along the walk copy of the next-slot RAM.
+  ``retx_issued`` from the packer ends the build hold of the frame taken
+  last (see Retransmission).
 * ``hw_down_*``: a one-cycle request to put a peer DOWN at its retry limit.
   The register file makes the peer DOWN and answers with ``peer_down_*``.
 * ``peer_answered_busy`` marks peers with an answered frame, a pending or
   running down scan, or a down-scan read in flight. It also marks every
-  DOWN peer while the retransmit queue holds any frame, so that a frame of
-  the old session is never offered after the peer reopens.
+  DOWN peer while the retransmit unit holds a round, a read, an offer or a
+  build hold, so that a frame of the old session is never offered or built
+  after the peer reopens.
 * ``resp_held`` is high while frames with responses of ``epoch_cur`` are
   outstanding. The lane holds ``form_next_ok`` low meanwhile, so that a PUT
   after a fence never reads its payload before an earlier GET has landed in
@@ -401,8 +405,8 @@ Module               Contents
                      retransmission rounds) and the cumulative pointer of
                      each peer
 ``mr_rel_retx``      expiries, retry counts, deadline requests, the fast
-                     retransmission rate, the retransmit queue and
-                     ``m_retx_*``
+                     retransmission rate, the round queue, ``m_retx_*``
+                     and the build hold
 ``mr_timer_wheel``   one deadline per peer
 ``mr_rel_credit``    the credit window of each peer
 ``mr_rel_retire``    retire queue, slot walks, ``retired_*``, ``credit_ret_*``
@@ -456,9 +460,8 @@ the base frame. The read sends the frame again only when it is still open
 and below the sent PSN, and only then does the retry count rise. Every base
 advance clears the count. The expiry of a probe pulses ``cnt_timeout`` but
 skips the limit, rearms with ``cfg_rto`` and queues its read with a probe
-flag. The flag of each read in flight waits in a four-entry FIFO until the
-read's result returns, and a result with the flag leaves the retry count
-alone.
+flag. The flag of the read in flight is kept until its result returns, and
+a result with the flag leaves the retry count alone.
 
 An ACK that passes the range check with SACK bits left after the mask
 starts a fast round unless its peer is blocked. The round marks the frame at
@@ -469,10 +472,29 @@ subtraction and one comparison each, so a peer of the small build is
 unblocked at most 34 cycles late. A fast round leaves the retry count alone.
 
 Timeout reads and fast rounds share a queue of four rounds. The head round
-steps one PSN a cycle and issues a descriptor read for each marked PSN
-while the four-entry output queue has room for every read in flight. A
-queued frame whose peer has gone DOWN is dropped before it is offered on
-``m_retx_*``, and a frame once offered stays until it is taken.
+steps one PSN a cycle and issues a descriptor read for each marked PSN. The
+read is issued only while the packer can take a frame (``m_retx_ready``,
+registered) and no read, offer or build hold is outstanding, so there is one
+read at a time. Its decision is the check of the copy. A frame that is
+open, below the sent PSN and of a peer that is UP is offered on
+``m_retx_*`` in the next cycle, which also raises the retry count of a
+timeout. Every other result is dropped and counts nothing. The packer takes
+the offer at once, because nothing but a retransmission makes it busy, and
+a frame once offered stays until it is taken.
+
+The decision that offers a frame also sets the build hold with the frame's
+head slot. ``mr_rel_retire`` does not request the slot walk of a retired
+frame with that head slot while the hold is set, so none of the frame's done
+slots reaches the commit unit and its WQEs cannot complete. A head slot
+names one frame, because a slot is reused only after its WQE completes. The
+packer pulses ``retx_issued`` a cycle after the payload fetch has passed the
+marker of the spare frame. By then every WQE image of the copy has been read
+and every payload read has been issued, and the pulse clears the hold. Every
+retirement is decided in the decision stage of the read pipeline after the
+check, so a walk of the frame can start two cycles later at the earliest,
+when the hold is already visible. A copy whose frame retires, is answered or
+goes DOWN under the hold is still built, and its frame completes when the
+hold ends.
 
 Timer wheel and credit window
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

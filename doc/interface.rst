@@ -790,6 +790,17 @@ the oldest frame arrives sends that frame once more for nothing. A
 destination that stops answering goes DOWN up to PROBE cycles later than
 without probes. PROBE is 0 at reset, which turns probes off.
 
+A frame chosen to be sent again, by a timeout, a probe or a fast
+retransmission, is checked once more when the engine starts to build the
+copy. If the frame has retired or its RESP has been received by then, the
+copy is dropped. A dropped copy is not sent, is not counted in RETX_TIMEOUT
+or RETX_SACK and does not raise the retry count. Once a copy is being built,
+the frame's WQEs complete only after the copy has read every one of them and
+issued every PUT payload read from LADDR. A copy therefore never carries the
+records of other WQEs, and the engine never reads a buffer after its CQE has
+been written. A copy whose frame retires or is answered while the copy is
+built is still sent, unless the destination leaves UP first.
+
 A retransmitted frame has priority over new REQ frames that the packer has
 not yet offered to TX, and comes after ACK and RESP frames. Up to four new
 REQ frames already offered to TX may leave before it. The payload buffer

@@ -62,6 +62,7 @@ module mr_packer #(
     input  wire [      23:0] s_retx_psn,
     input  wire [SLOT_W-1:0] s_retx_head_slot,
     input  wire [       6:0] s_retx_count,
+    output wire              retx_issued,
 
     // Slot walks for reliability (second next-slot copy)
     input  wire              s_walk_valid,
@@ -376,6 +377,8 @@ module mr_packer #(
   wire               retx_rec_ready;
   wire [REC_X_W-1:0] retx_rec_data;
   wire               retx_busy;
+  wire               issued_valid;
+  wire [  FID_W-1:0] issued_frame;
 
   mr_tx_retx #(
       .PEER_W(PEER_W),
@@ -399,6 +402,9 @@ module mr_packer #(
       .start_records(spare_start_records),
       .push_valid(spare_push_valid),
       .push_units(spare_push_units),
+      .issued_valid(issued_valid),
+      .issued_spare(issued_frame[FID_W-1]),
+      .retx_issued(retx_issued),
       .m_rwalk_valid(rwalk_req_valid),
       .m_rwalk_ready(rwalk_req_ready),
       .m_rwalk_slot(rwalk_req_slot),
@@ -490,8 +496,6 @@ module mr_packer #(
   );
 
   // Payload reads
-  wire             issued_valid;
-  wire [FID_W-1:0] issued_frame;
   wire             inc_valid;
   wire [FID_W-1:0] inc_frame;
   wire             dec_valid;

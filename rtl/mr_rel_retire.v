@@ -16,6 +16,10 @@ module mr_rel_retire #(
     input  wire              ret_push_retry,
     output wire              ret_room,
 
+    // Frame whose copy is being built
+    input wire              hold_valid,
+    input wire [SLOT_W-1:0] hold_slot,
+
     // Slot walks
     output wire              m_walk_valid,
     input  wire              m_walk_ready,
@@ -120,6 +124,11 @@ module mr_rel_retire #(
   reg [7:0] credit_peer_reg;
   reg [6:0] credit_records_reg;
 
+  // Hold the walk of the frame whose copy is being built. Slots are unique
+  // until their WQEs complete, so the head slot names the frame.
+  wire walk_held = hold_valid && (walk_head == hold_slot);
+  wire walk_start = (walk_state == K_REQ) && !walk_held;
+
   wire walk_beat = (walk_state == K_BEATS) && s_walk_valid && m_done_ready;
   wire walk_end = walk_beat && s_walk_last;
   // Start the walk of a retire that finds the queue empty and the walker idle
@@ -135,7 +144,7 @@ module mr_rel_retire #(
     end else begin
       if (walk_take) walk_state <= empty_frame ? K_IDLE : K_REQ;
       else if (walk_end) walk_state <= K_IDLE;
-      else if ((walk_state == K_REQ) && m_walk_ready) walk_state <= K_BEATS;
+      else if (walk_start && m_walk_ready) walk_state <= K_BEATS;
     end
   end
 
@@ -194,7 +203,7 @@ module mr_rel_retire #(
 
   assign resp_held = (held_count[epoch_cur] != {HELD_W{1'b0}});
 
-  assign m_walk_valid = (walk_state == K_REQ);
+  assign m_walk_valid = walk_start;
   assign m_walk_slot = walk_head;
   assign m_walk_count = walk_count;
   assign m_done_valid = (walk_state == K_BEATS) && s_walk_valid;

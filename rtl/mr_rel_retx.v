@@ -71,6 +71,11 @@ module mr_rel_retx #(
     output wire [SLOT_W-1:0] m_retx_head_slot,
     output wire [       6:0] m_retx_count,
 
+    // Build hold of the frame whose copy the packer has taken
+    input  wire              retx_issued,
+    output wire              hold_valid,
+    output wire [SLOT_W-1:0] hold_slot,
+
     output wire                 hw_down_valid,
     output wire [          7:0] hw_down_index,
     output wire [NUM_PEERS-1:0] retry_exceeded,
@@ -90,16 +95,6 @@ module mr_rel_retx #(
   localparam integer Q_W = Q_PROBE + 1;
   localparam integer Q_ADDR_W = 2;
   localparam integer Q_DEPTH = 1 << Q_ADDR_W;
-
-  // Output queue entry
-  localparam integer O_PEER = 0;
-  localparam integer O_PSN = O_PEER + PEER_W;
-  localparam integer O_HEAD = O_PSN + 24;
-  localparam integer O_COUNT = O_HEAD + SLOT_W;
-  localparam integer O_TIMEOUT = O_COUNT + 7;
-  localparam integer O_W = O_TIMEOUT + 1;
-  localparam integer O_ADDR_W = 2;
-  localparam integer O_DEPTH = 1 << O_ADDR_W;
 
   integer p;
 
@@ -214,7 +209,8 @@ module mr_rel_retx #(
 
   // Retry counts
   wire res_probe;
-  wire retry_inc = res_valid && res_send && res_timeout && !res_probe;
+  wire res_take;
+  wire retry_inc = res_take && res_timeout && !res_probe;
 
   always @(posedge clk) begin
     for (p = 0; p < NUM_PEERS; p = p + 1) begin
@@ -369,14 +365,18 @@ module mr_rel_retx #(
   reg               walk_timeout_reg;
   reg               walk_probe_reg;
 
-  // Keep room in the output queue for every read in flight
-  reg  [       2:0] inflight_reg;
-  wire              out_valid;
-  wire [O_ADDR_W:0] out_count;
-  wire [       3:0] out_used = {1'b0, out_count} + {1'b0, inflight_reg};
-  wire              out_room = (out_used < O_DEPTH[3:0]);
+  // Read a descriptor only while the packer can take its frame at once and
+  // no copy is held. The read's decision is then the check that the rebuild
+  // starts from, and any later retirement of the frame is held until the
+  // packer has issued the copy's reads.
+  reg               take_ready_reg;
+  reg               rd_busy_reg;
+  reg               rd_probe_reg;
+  reg               out_valid_reg;
+  reg               hold_valid_reg;
+  wire              send_free = take_ready_reg && !rd_busy_reg && !out_valid_reg && !hold_valid_reg;
 
-  assign rd_req = walk_valid_reg && walk_mask_reg[0] && out_room;
+  assign rd_req = walk_valid_reg && walk_mask_reg[0] && send_free;
   assign rd_peer = walk_peer_reg;
   assign rd_psn = walk_psn_reg;
   assign rd_timeout = walk_timeout_reg;
@@ -406,105 +406,104 @@ module mr_rel_retx #(
     end
   end
 
+  // Track the one read in flight and its probe flag
   always @(posedge clk) begin
-    if (rst) inflight_reg <= 3'd0;
-    else inflight_reg <= inflight_reg + {2'd0, rd_grant} - {2'd0, res_valid};
+    if (rst) begin
+      take_ready_reg <= 1'b0;
+      rd_busy_reg <= 1'b0;
+    end else begin
+      take_ready_reg <= m_retx_ready;
+      if (rd_grant) rd_busy_reg <= 1'b1;
+      else if (res_valid) rd_busy_reg <= 1'b0;
+    end
   end
 
-  // Probe flags of the reads in flight, which return in order
-  wire probe_flag_ready;
-  wire probe_flag_valid;
-  wire [O_ADDR_W:0] probe_flag_count;
-
-  mr_fifo #(
-      .WIDTH (1),
-      .DEPTH (O_DEPTH),
-      .ADDR_W(O_ADDR_W)
-  ) u_probe_fifo (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(rd_grant),
-      .s_ready(probe_flag_ready),
-      .s_data(walk_probe_reg),
-      .m_valid(probe_flag_valid),
-      .m_ready(res_valid),
-      .m_data(res_probe),
-      .count(probe_flag_count)
-  );
-
-  // Output queue
-  wire [O_W-1:0] out_push_data;
-  wire out_pop;
-  wire [O_W-1:0] out_data;
-  wire out_push_ready;
-
-  assign out_push_data[O_PEER+:PEER_W] = res_peer;
-  assign out_push_data[O_PSN+:24] = res_psn;
-  assign out_push_data[O_HEAD+:SLOT_W] = res_head;
-  assign out_push_data[O_COUNT+:7] = res_count;
-  assign out_push_data[O_TIMEOUT] = res_timeout;
-
-  mr_fifo #(
-      .WIDTH (O_W),
-      .DEPTH (O_DEPTH),
-      .ADDR_W(O_ADDR_W)
-  ) u_out_fifo (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(res_valid && res_send),
-      .s_ready(out_push_ready),
-      .s_data(out_push_data),
-      .m_valid(out_valid),
-      .m_ready(out_pop),
-      .m_data(out_data),
-      .count(out_count)
-  );
-
-  // Drop a queued frame whose peer went down, unless it is already offered
-  reg out_shown_reg;
-  wire [PEER_W-1:0] out_peer = out_data[O_PEER+:PEER_W];
-  wire out_keep = live_reg[out_peer] || out_shown_reg;
-  assign out_pop = out_valid && (m_retx_ready || !out_keep);
-  assign m_retx_valid = out_valid && out_keep;
-
   always @(posedge clk) begin
-    if (rst) out_shown_reg <= 1'b0;
-    else out_shown_reg <= m_retx_valid && !m_retx_ready;
+    if (rd_grant) rd_probe_reg <= walk_probe_reg;
   end
 
-  assign m_retx_peer = {{(8 - PEER_W) {1'b0}}, out_peer};
-  assign m_retx_psn = out_data[O_PSN+:24];
-  assign m_retx_head_slot = out_data[O_HEAD+:SLOT_W];
-  assign m_retx_count = out_data[O_COUNT+:7];
+  assign res_probe = rd_probe_reg;
+
+  // Send a frame found open and below the sent PSN while its peer is up.
+  // Every other result is dropped and counts nothing.
+  assign res_take  = res_valid && res_send && live_reg[res_peer] && !down_mask[res_peer];
+
+  // Frame offered to the packer
+  reg  [PEER_W-1:0] out_peer_reg;
+  reg  [      23:0] out_psn_reg;
+  reg  [SLOT_W-1:0] out_head_reg;
+  reg  [       6:0] out_count_reg;
+  reg               out_timeout_reg;
+  wire              out_taken = out_valid_reg && m_retx_ready;
+
+  always @(posedge clk) begin
+    if (rst) out_valid_reg <= 1'b0;
+    else if (res_take) out_valid_reg <= 1'b1;
+    else if (out_taken) out_valid_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (res_take) begin
+      out_peer_reg <= res_peer;
+      out_psn_reg <= res_psn;
+      out_head_reg <= res_head;
+      out_count_reg <= res_count;
+      out_timeout_reg <= res_timeout;
+    end
+  end
+
+  assign m_retx_valid = out_valid_reg;
+  assign m_retx_peer = {{(8 - PEER_W) {1'b0}}, out_peer_reg};
+  assign m_retx_psn = out_psn_reg;
+  assign m_retx_head_slot = out_head_reg;
+  assign m_retx_count = out_count_reg;
+
+  // Build hold
+  // Set with the decision that sends the frame and kept until the packer
+  // reports every WQE and payload read of the copy issued. The retire walk
+  // of a frame with this head slot waits meanwhile, so its WQEs cannot
+  // complete under the rebuild.
+  reg [SLOT_W-1:0] hold_slot_reg;
+
+  always @(posedge clk) begin
+    if (rst) hold_valid_reg <= 1'b0;
+    else if (res_take) hold_valid_reg <= 1'b1;
+    else if (retx_issued) hold_valid_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (res_take) hold_slot_reg <= res_head;
+  end
+
+  assign hold_valid = hold_valid_reg;
+  assign hold_slot  = hold_slot_reg;
 
   // Count frames sent again by cause as they leave for the packer
-  reg  retx_timeout_reg;
-  reg  retx_sack_reg;
-  wire out_taken = m_retx_valid && m_retx_ready;
+  reg retx_timeout_reg;
+  reg retx_sack_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       retx_timeout_reg <= 1'b0;
       retx_sack_reg <= 1'b0;
     end else begin
-      retx_timeout_reg <= out_taken && out_data[O_TIMEOUT];
-      retx_sack_reg <= out_taken && !out_data[O_TIMEOUT];
+      retx_timeout_reg <= out_taken && out_timeout_reg;
+      retx_sack_reg <= out_taken && !out_timeout_reg;
     end
   end
 
   assign cnt_retx_timeout = retx_timeout_reg;
   assign cnt_retx_sack = retx_sack_reg;
 
-  assign retx_idle = !exp_valid_reg && !q_valid && !walk_valid_reg && !out_valid &&
-      (inflight_reg == 3'd0);
+  assign retx_idle = !exp_valid_reg && !q_valid && !walk_valid_reg && !rd_busy_reg &&
+      !out_valid_reg && !hold_valid_reg;
 
-  // Keep a DOWN peer from reopening while frames may still be queued for it,
-  // so that no frame of the old session is offered in the new one
+  // Keep a DOWN peer from reopening while frames may still be queued or built
+  // for it, so that no frame of the old session is offered in the new one
   assign retx_busy = ~live_reg & {NUM_PEERS{!retx_idle}};
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, q_push_ready, out_push_ready, probe_flag_ready, probe_flag_valid,
-      probe_flag_count};
+  wire unused_ok = &{1'b0, q_push_ready};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -44,6 +44,8 @@ module mr_reliability #(
     output wire [      23:0] m_retx_psn,
     output wire [SLOT_W-1:0] m_retx_head_slot,
     output wire [       6:0] m_retx_count,
+    // The packer has issued every WQE and payload read of the copy it took
+    input  wire              retx_issued,
 
     // REQ frames whose first beat the MAC has taken
     input wire        s_sent_valid,
@@ -171,6 +173,8 @@ module mr_reliability #(
 
   wire [  NUM_PEERS-1:0] ring_busy;
   wire [  NUM_PEERS-1:0] retx_busy;
+  wire                   hold_valid;
+  wire [     SLOT_W-1:0] hold_slot;
 
   // Descriptor ring
   wire [     PEER_W-1:0] ack_look_peer;
@@ -326,6 +330,8 @@ module mr_reliability #(
       .ret_push_down(ret_push_down),
       .ret_push_retry(ret_push_retry),
       .ret_room(ret_room),
+      .hold_valid(hold_valid),
+      .hold_slot(hold_slot),
       .m_walk_valid(m_walk_valid),
       .m_walk_ready(m_walk_ready),
       .m_walk_slot(m_walk_slot),
@@ -437,6 +443,9 @@ module mr_reliability #(
       .m_retx_psn(m_retx_psn),
       .m_retx_head_slot(m_retx_head_slot),
       .m_retx_count(m_retx_count),
+      .retx_issued(retx_issued),
+      .hold_valid(hold_valid),
+      .hold_slot(hold_slot),
       .hw_down_valid(hw_down_valid),
       .hw_down_index(hw_down_index),
       .retry_exceeded(retry_exceeded),

@@ -16,7 +16,9 @@ module mr_rel_retire_chk #(
     input logic m_done_valid,
     input logic m_done_ready,
     input logic [SLOT_W-1:0] m_done_slot,
-    input logic [7:0] m_done_status
+    input logic [7:0] m_done_status,
+    input logic hold_valid,
+    input logic [SLOT_W-1:0] hold_slot
 );
 
   a_retire_room :
@@ -43,13 +45,20 @@ module mr_rel_retire_chk #(
   // Walk length matches the requested count
   int walk_beats;
   int walk_expect;
+  logic walk_on;
+  logic [SLOT_W-1:0] walk_first;
   always @(posedge clk) begin
     if (rst) begin
       walk_beats <= 0;
+      walk_on <= 0;
     end else begin
       if (m_walk_valid && m_walk_ready) begin
         walk_expect <= m_walk_count;
         walk_beats  <= 0;
+        walk_on <= 1;
+        walk_first <= m_walk_slot;
+      end else if (s_walk_valid && s_walk_ready && s_walk_last) begin
+        walk_on <= 0;
       end
       if (s_walk_valid && s_walk_ready) begin
         walk_beats <= walk_beats + 1;
@@ -61,6 +70,13 @@ module mr_rel_retire_chk #(
       end
     end
   end
+
+  // No slot of the frame whose copy is being built is walked to commit
+  // while its hold lasts
+  a_hold_no_walk :
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      hold_valid |-> !(m_walk_valid && m_walk_slot == hold_slot) &&
+      !(walk_on && walk_first == hold_slot));
 
 endmodule
 
@@ -81,5 +97,7 @@ bind mr_rel_retire mr_rel_retire_chk #(
     .m_done_valid(m_done_valid),
     .m_done_ready(m_done_ready),
     .m_done_slot(m_done_slot),
-    .m_done_status(m_done_status)
+    .m_done_status(m_done_status),
+    .hold_valid(hold_valid),
+    .hold_slot(hold_slot)
 );

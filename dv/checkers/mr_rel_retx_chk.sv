@@ -19,20 +19,22 @@ module mr_rel_retx_chk #(
     input logic fast_ready,
     input logic q_push,
     input logic q_push_ready,
-    input logic out_push,
-    input logic out_push_ready,
-    input logic [2:0] inflight_reg,
+    input logic rd_req,
     input logic rd_grant,
+    input logic rd_busy_reg,
     input logic res_valid,
+    input logic res_take,
+    input logic [SLOT_W-1:0] res_head,
+    input logic retx_issued,
+    input logic hold_valid,
+    input logic [SLOT_W-1:0] hold_slot,
     input logic hw_down_valid,
     input logic [NUM_PEERS-1:0] arm_pend_reg,
     input logic [NUM_PEERS-1:0] disarm_pend_reg,
     input logic exp_valid_reg,
     input logic exp_probe_reg,
     input logic res_probe,
-    input logic retry_inc,
-    input logic probe_flag_ready,
-    input logic probe_flag_valid
+    input logic retry_inc
 );
 
   // Handshakes hold until taken
@@ -57,14 +59,34 @@ module mr_rel_retx_chk #(
   assert property (@(posedge clk) disable iff (rst || $sampled(rst))
       fast_valid && !fast_ready |=> fast_valid);
 
-  // Queues never overflow, and every read has room for its result
   a_round_room :
   assert property (@(posedge clk) disable iff (rst || $sampled(rst)) q_push |-> q_push_ready);
-  a_out_room :
-  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) out_push |-> out_push_ready);
-  a_inflight :
-  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) inflight_reg <= 3'd4 &&
-      !(res_valid && inflight_reg == 3'd0 && !rd_grant));
+
+  // One descriptor read at a time, and only while no copy is offered or held
+  a_read_alone :
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      rd_req |-> !rd_busy_reg && !m_retx_valid && !hold_valid);
+  a_read_result :
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) res_valid |-> rd_busy_reg);
+
+  // The decision that sends a frame holds it at once, and the hold lasts
+  // until the packer has issued every read of the copy
+  a_take_holds :
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      res_take |=> hold_valid && m_retx_valid && hold_slot == $past(
+      res_head
+  ));
+  a_offer_held :
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      m_retx_valid |-> hold_valid && m_retx_head_slot == hold_slot);
+  a_hold_kept :
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      hold_valid && !retx_issued |=> hold_valid && $stable(
+      hold_slot
+  ));
+  a_issued_after_take :
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
+      retx_issued |-> hold_valid && !m_retx_valid);
 
   a_retx_peer :
   assert property (@(posedge clk) disable iff (rst || $sampled(rst))
@@ -83,11 +105,6 @@ module mr_rel_retx_chk #(
   a_probe_no_retry :
   assert property (@(posedge clk) disable iff (rst || $sampled(rst))
       res_valid && res_probe |-> !retry_inc);
-  a_probe_flag_room :
-  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) rd_grant |-> probe_flag_ready);
-  a_probe_flag_held :
-  assert property (@(posedge clk) disable iff (rst || $sampled(rst))
-      res_valid |-> probe_flag_valid);
   a_probe_no_down :
   assert property (@(posedge clk) disable iff (rst || $sampled(rst))
       exp_valid_reg && exp_probe_reg |=>
@@ -115,18 +132,20 @@ bind mr_rel_retx mr_rel_retx_chk #(
     .fast_ready(fast_ready),
     .q_push(exp_push || fast_take),
     .q_push_ready(q_push_ready),
-    .out_push(res_valid && res_send),
-    .out_push_ready(out_push_ready),
-    .inflight_reg(inflight_reg),
+    .rd_req(rd_req),
     .rd_grant(rd_grant),
+    .rd_busy_reg(rd_busy_reg),
     .res_valid(res_valid),
+    .res_take(res_take),
+    .res_head(res_head),
+    .retx_issued(retx_issued),
+    .hold_valid(hold_valid),
+    .hold_slot(hold_slot),
     .hw_down_valid(hw_down_valid),
     .arm_pend_reg(arm_pend_reg),
     .disarm_pend_reg(disarm_pend_reg),
     .exp_valid_reg(exp_valid_reg),
     .exp_probe_reg(exp_probe_reg),
     .res_probe(res_probe),
-    .retry_inc(retry_inc),
-    .probe_flag_ready(probe_flag_ready),
-    .probe_flag_valid(probe_flag_valid)
+    .retry_inc(retry_inc)
 );

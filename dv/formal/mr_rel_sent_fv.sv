@@ -33,6 +33,7 @@ module mr_rel_sent_fv (
     input wire        s_walk_valid,
     input wire [ 3:0] s_walk_slot,
     input wire        m_done_ready,
+    input wire        retx_issued,
     input wire        pick
 );
   `include "mr_defs.vh"
@@ -117,6 +118,7 @@ module mr_rel_sent_fv (
       .m_retx_psn(m_retx_psn),
       .m_retx_head_slot(m_retx_head_slot),
       .m_retx_count(m_retx_count),
+      .retx_issued(retx_issued),
       .s_sent_valid(s_sent_valid),
       .s_sent_peer(s_sent_peer),
       .s_sent_psn(s_sent_psn),
@@ -233,6 +235,8 @@ module mr_rel_sent_fv (
         assume (sent[sent_peer] < formed[sent_peer]);
       end
       if (s_sent_valid && s_sent_retx) assume (offset(s_sent_psn) < {16'd0, sent[sent_peer]});
+      // The packer reports a copy's reads only after it has taken the copy
+      if (retx_issued) assume (dut.hold_valid && !m_retx_valid);
     end
   end
 
@@ -269,15 +273,20 @@ module mr_rel_sent_fv (
   end
 
   // Follow one chosen frame from formation to the end of its walk
-  reg               marked;
-  reg               mark_peer;
-  reg  [      23:0] mark_psn;
-  reg  [SLOT_W-1:0] mark_head;
-  reg               mark_gone;
-  reg               mark_closed;
-  reg               mark_sent;
+  reg marked;
+  reg mark_peer;
+  reg [23:0] mark_psn;
+  reg [SLOT_W-1:0] mark_head;
+  reg mark_gone;
+  reg mark_closed;
+  reg mark_sent;
+  reg mark_shut;
 
-  wire              mark_live = marked && !mark_gone;
+  wire mark_live = marked && !mark_gone;
+  wire              mark_decided = marked && (dut.u_ring.dq_peer[0] == mark_peer) &&
+      (dut.u_ring.dq_psn == mark_psn) && (dut.u_ring.dq_retire || dut.u_ring.rchk_answer);
+  wire              mark_taken = marked && dut.u_retx.res_take &&
+      (dut.u_retx.res_peer[0] == mark_peer) && (dut.u_retx.res_psn == mark_psn);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -290,7 +299,9 @@ module mr_rel_sent_fv (
       mark_gone <= 1'b0;
       mark_closed <= 1'b0;
       mark_sent <= 1'b0;
+      mark_shut <= 1'b0;
     end else if (marked) begin
+      if (mark_decided) mark_shut <= 1'b1;
       if (walk_end && (walk_head == mark_head)) mark_gone <= 1'b1;
       if (open_now[mark_peer]) mark_closed <= 1'b1;
       if (sent_new && (sent_peer == mark_peer) && (s_sent_psn == mark_psn) && !mark_closed)
@@ -356,6 +367,12 @@ module mr_rel_sent_fv (
           (m_done_status == MR_ST_OK))
         assert (mark_sent);
       if (mark_live && walk_end && (walk_head == mark_head) && !walk_down) assert (mark_sent);
+
+      // A copy is taken only while the chosen frame is open, and its walk
+      // waits while a copy of it is held in building
+      if (mark_taken && !mark_closed) assert (!mark_shut);
+      if (mark_live && walk_req && (m_walk_slot == mark_head))
+        assert (!(dut.hold_valid && (dut.hold_slot == mark_head)));
     end
   end
 
@@ -367,6 +384,7 @@ module mr_rel_sent_fv (
       cover (rchk_ok);
       cover (dut.retx_res_valid && dut.retx_res_send);
       cover (m_retx_valid);
+      cover (mark_live && mark_shut && dut.hold_valid && (dut.hold_slot == mark_head));
       cover (dut.fast_valid && dut.fast_ready);
       cover (cnt_timeout);
       cover (hw_down_valid);

@@ -30,6 +30,7 @@ module mr_reliability_fv (
     input wire        s_sent_valid,
     input wire [ 7:0] s_sent_peer,
     input wire [23:0] s_sent_psn,
+    input wire        retx_issued,
     input wire        pick
 );
 
@@ -68,6 +69,7 @@ module mr_reliability_fv (
   wire              cnt_stray_resp;
   wire              cnt_retransmit;
   wire              cnt_timeout;
+  wire              m_retx_valid;
 
   mr_reliability #(
       .NUM_PEERS(NUM_PEERS),
@@ -100,12 +102,13 @@ module mr_reliability_fv (
       .credit_ret_valid(credit_ret_valid),
       .credit_ret_peer(credit_ret_peer),
       .credit_ret_records(credit_ret_records),
-      .m_retx_valid(),
+      .m_retx_valid(m_retx_valid),
       .m_retx_ready(1'b1),
       .m_retx_peer(),
       .m_retx_psn(),
       .m_retx_head_slot(),
       .m_retx_count(),
+      .retx_issued(retx_issued),
       .s_sent_valid(s_sent_valid),
       .s_sent_peer(s_sent_peer),
       .s_sent_psn(s_sent_psn),
@@ -177,6 +180,8 @@ module mr_reliability_fv (
       assume (s_frm_count <= 7'd64 && s_frm_resp_records <= s_frm_count);
       if (s_frm_valid && !s_frm_flush) assume (rel_window_open[frm_peer]);
       if (s_frm_valid && peer_open_valid) assume (peer_open_index[0] != frm_peer);
+      // The packer reports a copy's reads only after it has taken the copy
+      if (retx_issued) assume (dut.hold_valid && !m_retx_valid);
     end
   end
 
@@ -324,6 +329,13 @@ module mr_reliability_fv (
       assert (records_done <= records_in);
 
       if (marked) assert (mark_retires <= 2'd1);
+
+      // A copy is taken only of an open frame, and no walk starts at the
+      // head slot of the copy held in building
+      if (marked && dut.u_retx.res_take && (dut.u_retx.res_peer == mark_peer) &&
+          (dut.u_retx.res_psn == mark_psn))
+        assert (mark_state == 2'd1);
+      if (walk_req && dut.hold_valid) assert (m_walk_slot != dut.hold_slot);
       if (mark_retire_now) assert (mark_state != 2'd3);
 
       assert (rchk_rvalid == rchk_pipe_valid[3]);

@@ -112,6 +112,7 @@ module tb_packer;
   logic [SLOT_W-1:0] s_retx_head_slot = '0;
   logic [6:0] s_retx_count = '0;
   wire m_frame_retx;
+  wire retx_issued;
   wire [NUM_PEERS-1:0] peer_tx_busy;
   wire packer_idle;
   wire cnt_mem_error;
@@ -168,6 +169,7 @@ module tb_packer;
       .s_retx_psn(s_retx_psn),
       .s_retx_head_slot(s_retx_head_slot),
       .s_retx_count(s_retx_count),
+      .retx_issued(retx_issued),
       .s_walk_valid(s_walk_valid),
       .s_walk_ready(s_walk_ready),
       .s_walk_slot(s_walk_slot),
@@ -786,6 +788,57 @@ module tb_packer;
     end
   end
 
+  // The reads of a frame sent again end with one retx_issued report: every
+  // image of its slots is read before it, and neither an image nor a
+  // payload read of the frame follows it until the frame is offered
+  int retx_issued_seen = 0;
+  int build_idx = -1;
+  bit build_closed = 0;
+  int build_images = 0;
+
+  function automatic bit slot_in_frame(input int idx, input int slot);
+    foreach (frames[idx].slots[k]) if (frames[idx].slots[k] == slot) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit addr_in_frame(input int idx, input longint unsigned a);
+    foreach (frames[idx].slots[k]) begin
+      automatic int w = frames[idx].slots[k];
+      if (wqe[w].op == OP_PUT && !wqe[w].inline_data && a + BEAT > wqe[w].laddr &&
+          a < wqe[w].laddr + wqe[w].len)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (build_idx >= 0 && frames[build_idx].retired) build_idx = -1;
+      if (build_idx >= 0 && m_img_valid && m_img_ready && slot_in_frame(build_idx, m_img_slot)) begin
+        check(!build_closed, $sformatf("image of slot %0d read after the reads were reported",
+                                       m_img_slot));
+        build_images++;
+      end
+      if (build_idx >= 0 && build_closed && m_rd_arvalid && m_rd_arready)
+        check(!addr_in_frame(build_idx, m_rd_araddr), $sformatf(
+              "payload read at %h after the reads were reported", m_rd_araddr));
+      if (retx_issued) begin
+        retx_issued_seen++;
+        check(retx_issued_seen <= retx_asked, "reads reported for no frame taken");
+        if (build_idx >= 0)
+          check(build_images == frames[build_idx].count, $sformatf(
+                "reads reported after %0d of %0d images", build_images, frames[build_idx].count));
+        build_closed = 1;
+      end
+      if (m_frame_valid && m_frame_ready && m_frame_retx) build_idx = -1;
+      if (s_retx_valid && s_retx_ready) begin
+        build_idx = retx_next;
+        build_closed = 0;
+        build_images = 0;
+      end
+    end
+  end
+
   // Descriptor handshake pacing
   always @(posedge clk) begin
     if (rst) m_frm_ready <= 1'b0;
@@ -1139,6 +1192,8 @@ module tb_packer;
             "%0d frames asked to be sent again, %0d sent, %0d dropped", retx_asked, retx_sent,
             retx_dropped));
       check(retx_queue.size() == 0 && !s_retx_valid, "requests to send again left over");
+      check(retx_issued_seen == retx_asked, $sformatf(
+            "reads reported for %0d of %0d frames taken", retx_issued_seen, retx_asked));
       check(retx_dropped > 0, "no frame to send again was dropped at a peer down");
       if (!small_mode) check(retx_past_held > 0, "no frame was sent again past a held frame");
     end

@@ -90,6 +90,9 @@ module tb_reliability;
   logic [23:0] m_retx_psn;
   logic [SLOT_W-1:0] m_retx_head_slot;
   logic [6:0] m_retx_count;
+  logic retx_issued = 0;
+  logic cnt_retx_timeout;
+  logic cnt_retx_sack;
   logic s_ack_throttle = 0;
   // Long timeouts and a full credit window unless a test sets them
   logic [23:0] cfg_rto = 24'd60000;
@@ -135,6 +138,7 @@ module tb_reliability;
       .m_retx_psn(m_retx_psn),
       .m_retx_head_slot(m_retx_head_slot),
       .m_retx_count(m_retx_count),
+      .retx_issued(retx_issued),
       .s_sent_valid(s_sent_valid),
       .s_sent_peer(s_sent_peer),
       .s_sent_psn(s_sent_psn),
@@ -179,7 +183,9 @@ module tb_reliability;
       .cnt_dup_resp(cnt_dup_resp),
       .cnt_stray_resp(cnt_stray_resp),
       .cnt_retransmit(cnt_retransmit),
-      .cnt_timeout(cnt_timeout)
+      .cnt_timeout(cnt_timeout),
+      .cnt_retx_timeout(cnt_retx_timeout),
+      .cnt_retx_sack(cnt_retx_sack)
   );
 
   // Scoreboard state
@@ -324,7 +330,47 @@ module tb_reliability;
   always @(posedge clk) begin
     retx_accept <= ($urandom_range(0, 3) != 0);
   end
-  assign m_retx_ready = retx_accept;
+
+  // Packer model: a taken frame is built until its reads are reported
+  // issued, after a random time or the one a test sets. retx_block keeps the
+  // packer from taking frames.
+  bit retx_block = 0;
+  int build_cycles = 0;
+  int build_left = 0;
+  int build_head = 0;
+  int build_count = 0;
+  int retx_by_timeout = 0;
+  int retx_by_sack = 0;
+  always @(posedge clk) begin
+    retx_issued <= 0;
+    if (rst) begin
+      build_left <= 0;
+    end else if (m_retx_valid && m_retx_ready) begin
+      build_left  <= (build_cycles != 0) ? build_cycles : $urandom_range(1, 40);
+      build_head  <= m_retx_head_slot;
+      build_count <= m_retx_count;
+    end else if (build_left == 1) begin
+      retx_issued <= 1;
+      build_left  <= 0;
+    end else if (build_left > 1) begin
+      build_left <= build_left - 1;
+    end
+    if (!rst && cnt_retx_timeout) retx_by_timeout++;
+    if (!rst && cnt_retx_sack) retx_by_sack++;
+  end
+  assign m_retx_ready = retx_accept && !retx_block && (build_left == 0) && !retx_issued;
+
+  // No slot of a frame under rebuild completes before its reads are issued
+  function automatic bit in_build(input int slot);
+    return build_left != 0 && ((slot - build_head + NUM_SLOTS) % NUM_SLOTS) < build_count;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst && m_done_valid)
+      check(!in_build(m_done_slot), $sformatf(
+            "slot %0d done while its frame (head %0d) is being built again", m_done_slot,
+            build_head));
+  end
 
   int retx_p;
   int retx_index;
@@ -418,7 +464,7 @@ module tb_reliability;
       int seen = activity;
       @(posedge clk);
       if (activity == seen && s_ack_ready && !m_walk_valid && !s_walk_valid && !m_retx_valid &&
-          sent_queue.size() == 0)
+          build_left == 0 && sent_queue.size() == 0)
         quiet++;
       else quiet = 0;
     end
@@ -1091,6 +1137,123 @@ module tb_reliability;
     cfg_retry_limit = 4'd3;
   endtask
 
+  // Wait for a count of retransmissions handed to the packer
+  task automatic wait_retx(input int count, input int bound);
+    for (int k = 0; k < bound && retx_log.size() < count; k++) @(posedge clk);
+    check(retx_log.size() >= count, $sformatf("%0d retransmissions of %0d seen", retx_log.size(),
+                                              count));
+  endtask
+
+  // Wait until the packer model has issued the reads of its frame
+  task automatic wait_build();
+    while (build_left != 0 || m_retx_valid) @(posedge clk);
+  endtask
+
+  // A copy is checked when the packer takes it: a frame that retires or is
+  // answered while its timeout waits for the packer is not sent again, and
+  // a frame that retires or goes down while its copy is built completes
+  // only after the copy's reads have been issued
+  task automatic stale_test();
+    int p = 2;
+    int rto = 300;
+    int n;
+    int counted;
+    logic [23:0] f0;
+    $display("tb_reliability: retransmissions of frames that retire first");
+    drain_peer(p);
+    peer_open(p);
+    release_slots();
+    cfg_rto = rto;
+    cfg_retry_limit = 4'd3;
+    retx_strict = 1;
+    clear_logs();
+
+    // Retired while the packer is busy
+    falling_edge();
+    retx_block = 1;
+    f0 = m_next[p];
+    send_frame(p, 2, 0, 0);
+    send_frame(p, 1, 0, 0);
+    n = timeouts_seen;
+    counted = retx_by_timeout;
+    wait_timeouts(n + 1, rto + RTO_SLACK + 64);
+    repeat (20) @(posedge clk);
+    issue_ack(p, f0 + 1, 64'd0);
+    repeat (100) @(posedge clk);
+    check(!m_retx_valid, "no copy waits for the packer");
+    falling_edge();
+    retx_block = 0;
+    repeat (100) @(posedge clk);
+    catch_up(p);
+    check(retx_log.size() == 0, $sformatf("retired frame sent again: %p", retx_log));
+    check(retx_by_timeout == counted, "a dropped copy is not counted");
+    send_ack(p, m_next[p], 64'd0);
+    compare_all("retired before the take");
+    release_slots();
+
+    // Answered while the packer is busy
+    falling_edge();
+    retx_block = 1;
+    f0 = m_next[p];
+    send_frame(p, 1, 1, 0);
+    n = timeouts_seen;
+    wait_timeouts(n + 1, rto + RTO_SLACK + 64);
+    repeat (20) @(posedge clk);
+    resp_check(p, f0);
+    repeat (20) @(posedge clk);
+    check(!m_retx_valid, "no copy waits for the packer");
+    falling_edge();
+    retx_block = 0;
+    repeat (100) @(posedge clk);
+    check(retx_log.size() == 0, $sformatf("answered frame sent again: %p", retx_log));
+    check(retx_by_timeout == counted, "a dropped copy is not counted");
+    land(p, f0);
+    compare_all("answered before the take");
+    release_slots();
+
+    // Retired while its copy is built
+    build_cycles = 200;
+    f0 = m_next[p];
+    send_frame(p, 3, 0, 0);
+    wait_retx(1, rto + RTO_SLACK + 64);
+    check(retx_log.size() == 1 && retx_log[0] == f0, "copy taken");
+    repeat (10) @(posedge clk);
+    issue_ack(p, f0 + 1, 64'd0);
+    check(build_left > 50, "ACK handled while the copy is built");
+    wait_build();
+    settle();
+    catch_up(p);
+    compare_all("retired under the rebuild");
+    check(retx_by_timeout == counted + 1, "the copy taken is counted once");
+    release_slots();
+
+    // Taken down while its copy is built
+    clear_logs();
+    f0 = m_next[p];
+    send_frame(p, 2, 0, 0);
+    send_frame(p, 1, 1, 0);
+    wait_retx(1, rto + RTO_SLACK + 64);
+    repeat (10) @(posedge clk);
+    falling_edge();
+    peer_down_valid = 1;
+    peer_down_index = p[7:0];
+    @(posedge clk);
+    falling_edge();
+    peer_down_valid = 0;
+    for (logic [23:0] q = m_base[p]; q != m_next[p]; q++) model_retire(p, q[7:0], ST_PEER_DOWN);
+    repeat (40) @(posedge clk);
+    check(build_left > 0 && peer_answered_busy[p], "a peer stays busy while its copy is built");
+    wait_build();
+    settle();
+    catch_up(p);
+    compare_all("down under the rebuild");
+    build_cycles = 0;
+    peer_open(p);
+    release_slots();
+    retx_strict = 0;
+    cfg_rto = 24'd60000;
+  endtask
+
   // Credit window halving and regrowth
   task automatic credit_test();
     int p = 2;
@@ -1363,12 +1526,16 @@ module tb_reliability;
     timeout_test();
     fast_test();
     probe_test();
+    stale_test();
     credit_test();
 
     for (int p = 0; p < NUM_PEERS; p++) drain_peer(p);
     settle();
     compare_all("final");
     check(retx_reported == retx_seen, "every retransmission counted when sent");
+    check(retx_by_timeout + retx_by_sack == retx_seen, $sformatf(
+          "%0d + %0d retransmissions counted by cause, %0d handed on", retx_by_timeout,
+          retx_by_sack, retx_seen));
     check(hw_down_seen == 3, $sformatf("%0d retry limit reports, 3 expected", hw_down_seen));
     // The base advance runs after the last completion, so allow it time
     for (int k = 0; k < 2000 && !rel_idle; k++) @(posedge clk);
