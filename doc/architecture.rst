@@ -315,9 +315,9 @@ sequence and REQ units. Records are laid out from unit 0 of the spare
 region and carry frame number 32, one past the frame table, which sends
 their header writes and payload reads to two spare banks. A marker closes
 the frame as for a new one. New records can be split around the records of
-a frame sent again, because each record names its frame. The unit pulses ``retx_issued``
-a cycle after the payload fetch reports the spare frame's marker issued,
-which ends the build hold in reliability.
+a frame sent again, because each record names its frame. The unit pulses
+``retx_issued`` a cycle after the payload fetch reports the spare frame's
+marker issued, which ends the build hold in reliability.
 
 =====================  =========  ============================================
 Spare region           Value      Reason
@@ -453,9 +453,9 @@ bit per peer records that the deadline in the wheel is a probe, and the
 expiry stage takes it with the expiry.
 
 At an expiry the unit pulses ``cnt_timeout`` and compares the peer's retry
-count with ``cfg_retry_limit``. At the limit it pulses ``hw_down_*`` and
-marks the peer, so that the down scan retires its open frames with
-RETRY_EXCEEDED. Below the limit it rearms the deadline and queues a read of
+count with ``cfg_retry_limit``. At or above the limit it pulses
+``hw_down_*`` and marks the peer, so that the down scan retires its open
+frames with RETRY_EXCEEDED. Below the limit it rearms the deadline and queues a read of
 the base frame. The read sends the frame again only when it is still open
 and below the sent PSN, and only then does the retry count rise. Every base
 advance clears the count. The expiry of a probe pulses ``cnt_timeout`` but
@@ -489,12 +489,12 @@ slots reaches the commit unit and its WQEs cannot complete. A head slot
 names one frame, because a slot is reused only after its WQE completes. The
 packer pulses ``retx_issued`` a cycle after the payload fetch has passed the
 marker of the spare frame. By then every WQE image of the copy has been read
-and every payload read has been issued, and the pulse clears the hold. Every
-retirement is decided in the decision stage of the read pipeline after the
-check, so a walk of the frame can start two cycles later at the earliest,
-when the hold is already visible. A copy whose frame retires, is answered or
-goes DOWN under the hold is still built, and its frame completes when the
-hold ends.
+and every payload read has been issued, and the pulse clears the hold. A
+retirement of the frame is decided in the same decision stage, one cycle
+after the check at the earliest, and its walk is requested a cycle after
+that, while the hold is visible from the cycle after the check. A copy whose
+frame retires, is answered or goes DOWN under the hold is still built, and
+its frame completes when the hold ends.
 
 Timer wheel and credit window
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

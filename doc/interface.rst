@@ -761,8 +761,9 @@ frame whose RESP has been received is landing and is not sent again). The
 frame keeps its PSN, its WQEs and its records. It is built again from the
 submission ring's WQEs, and PUT payload is read again from LADDR. Each
 frame sent again in this way raises the destination's retry count by one,
-and the count returns to zero when the oldest unretired frame retires. When a timeout finds the retry count equal
-to RETRY_LIMIT, nothing is sent. The destination goes DOWN instead, each WQE
+and the count returns to zero when the oldest unretired frame retires. When
+a timeout finds the retry count at or above RETRY_LIMIT, nothing is sent.
+The destination goes DOWN instead, each WQE
 of its open frames completes with RETRY_EXCEEDED in ring order, its queued
 WQEs complete with PEER_DOWN, and its answered frames finish normally.
 
@@ -799,7 +800,10 @@ the frame's WQEs complete only after the copy has read every one of them and
 issued every PUT payload read from LADDR. A copy therefore never carries the
 records of other WQEs, and the engine never reads a buffer after its CQE has
 been written. A copy whose frame retires or is answered while the copy is
-built is still sent, unless the destination leaves UP first.
+built is still sent, unless the destination leaves UP first. Copies are
+built one at a time, so timeouts that expire while an earlier copy waits for
+TX each send a copy in turn, and the retry count can pass RETRY_LIMIT before
+the next timeout finds it.
 
 A retransmitted frame has priority over new REQ frames that the packer has
 not yet offered to TX, and comes after ACK and RESP frames. Up to four new

@@ -158,8 +158,10 @@ module mr_rel_retx #(
   assign exp_look_peer = exp_peer_reg;
   wire exp_live = exp_valid_reg && live_reg[exp_peer_reg] && !open_mask[exp_peer_reg] &&
       !down_mask[exp_peer_reg];
-  // A probe sends the oldest frame whatever its retry count
-  wire exp_at_limit = (retry_count[exp_peer_reg] == cfg_retry_limit) && !exp_probe_reg;
+  // A probe sends the oldest frame whatever its retry count. The count can
+  // pass the limit when expiries wait for the packer and each of their rounds
+  // sends, so the limit is reached at or above it.
+  wire exp_at_limit = (retry_count[exp_peer_reg] >= cfg_retry_limit) && !exp_probe_reg;
   wire exp_down = exp_live && exp_at_limit;
   wire exp_rearm = exp_live && !exp_at_limit;
   wire exp_push = exp_rearm && exp_look_any_sent;

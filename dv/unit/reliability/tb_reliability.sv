@@ -1250,8 +1250,29 @@ module tb_reliability;
     build_cycles = 0;
     peer_open(p);
     release_slots();
+
+    // Expiries that queue while the packer is busy each send a copy once it
+    // is free, which takes the retry count past the limit. The next timeout
+    // still takes the peer down.
+    clear_logs();
+    cfg_retry_limit = 4'd2;
+    falling_edge();
+    retx_block = 1;
+    f0 = m_next[p];
+    send_frame(p, 1, 0, 0);
+    n = timeouts_seen;
+    wait_timeouts(n + 3, 3 * (rto + RTO_SLACK) + 64);
+    falling_edge();
+    retx_block = 0;
+    await_hw_down(p, 3 * (rto + RTO_SLACK) + 2000);
+    check(retx_log.size() == 3 && retx_log[0] == f0 && retx_log[2] == f0, $sformatf(
+          "one copy for each queued timeout: %p", retx_log));
+    compare_all("retry limit passed by queued timeouts");
+    peer_open(p);
+    release_slots();
     retx_strict = 0;
     cfg_rto = 24'd60000;
+    cfg_retry_limit = 4'd3;
   endtask
 
   // Credit window halving and regrowth
@@ -1536,7 +1557,7 @@ module tb_reliability;
     check(retx_by_timeout + retx_by_sack == retx_seen, $sformatf(
           "%0d + %0d retransmissions counted by cause, %0d handed on", retx_by_timeout,
           retx_by_sack, retx_seen));
-    check(hw_down_seen == 3, $sformatf("%0d retry limit reports, 3 expected", hw_down_seen));
+    check(hw_down_seen == 4, $sformatf("%0d retry limit reports, 4 expected", hw_down_seen));
     // The base advance runs after the last completion, so allow it time
     for (int k = 0; k < 2000 && !rel_idle; k++) @(posedge clk);
     check(rel_idle, "idle at the end");
