@@ -280,6 +280,7 @@ package mr_host_pkg;
       net.cq_log2[node] = cq_log2;
       net.cqe_written[node] = 0;
       net.cq_head_seen[node] = 0;
+      net.buffers_reset(node);
       write_reg(REG_CQ_SIZE, cq_log2);
       sq_tail = 0;
       sq_head_seen = 0;
@@ -327,6 +328,8 @@ package mr_host_pkg;
       foreach (blocks[i]) mem.write_byte(SQ_BASE + ((w.slot * 32 + i) % (size * 32)), blocks[i]);
       sq_tail  = (sq_tail + w.occupied) & 16'hFFFF;
       w.t_post = net.cycle;
+      w.posted_mark = sparse_mem::changes;
+      note_buffers(w, size);
       if (net.verbose)
         $display(
             "[%0d] post %s epoch %0d status %h", net.cycle, w.describe(), w.epoch, w.predicted
@@ -335,6 +338,20 @@ package mr_host_pkg;
       if (w.sends()) net.expect_request(w);
       doorbell_due = 1;
     endtask
+
+    // The ring blocks of a WQE and the LADDR buffer of a PUT from memory or a GET, by line
+    function void note_buffers(wqe w, int size);
+      w.buffer_lines.delete();
+      for (int b = 0; b < w.occupied; b++)
+      w.buffer_lines.push_back((SQ_BASE + 32 * ((w.slot + b) % size)) >> 6);
+      if (((w.opcode == OP_PUT && !w.inline_data) || w.opcode == OP_GET) && w.length >= 1) begin
+        int bytes = w.length > 4096 ? 4096 : w.length;
+        int count = (int'(w.laddr[5:0]) + bytes + 63) / 64;
+        for (int k = 0; k < count; k++)
+        w.buffer_lines.push_back(((w.laddr >> 6) + longint'(k)) & 64'h03FF_FFFF_FFFF_FFFF);
+      end
+      net.wqe_posted(node, w);
+    endfunction
 
     task doorbell();
       doorbell_due = 0;

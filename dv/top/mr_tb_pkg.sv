@@ -219,6 +219,11 @@ package mr_tb_pkg;
     bit [63:0] engine_mask[longint unsigned];
     longint unsigned last_write[longint unsigned];
 
+    // Order of the last change of each line, by any writer, to tell whether a buffer changed
+    // after a WQE was posted
+    static longint unsigned changes;
+    longint unsigned changed[longint unsigned];
+
     function new(int node);
       this.node = node;
     endfunction
@@ -244,6 +249,7 @@ package mr_tb_pkg;
       old = read_line(line);
       for (int b = 0; b < 64; b++) if (strb[b]) old[b*8+:8] = data[b*8+:8];
       lines[line] = old;
+      changed[line] = ++changes;
       if (engine) begin
         if (!engine_mask.exists(line)) engine_mask[line] = 0;
         engine_mask[line] |= strb;
@@ -262,6 +268,11 @@ package mr_tb_pkg;
       data = read_line(addr >> 6);
       data[(addr%64)*8+:8] = value;
       lines[addr>>6] = data;
+      changed[addr>>6] = ++changes;
+    endfunction
+
+    function bit changed_after(longint unsigned addr, longint unsigned mark);
+      return changed.exists(addr >> 6) && changed[addr>>6] > mark;
     endfunction
   endclass
 
@@ -400,6 +411,10 @@ package mr_tb_pkg;
     int status_seen;
     longint unsigned t_post;
     longint unsigned t_cqe;
+
+    // Memory change count at posting, and the lines the engine may read until the CQE
+    longint unsigned posted_mark;
+    longint unsigned buffer_lines[$];
 
     function new(int node = 0);
       this.node = node;
@@ -847,8 +862,10 @@ package mr_tb_pkg;
     int atomic_sent[MAX_NODES];
     int last_ack_sent[MAX_NODES][NUM_PEERS];
 
-    // REQ frames by PSN, to match a frame sent again with its first copy
+    // REQ frames by PSN with the WQEs of their records, to match a frame sent again with its
+    // first copy
     frame req_by_psn[MAX_NODES][NUM_PEERS][int];
+    sent_frame sent_by_psn[MAX_NODES][NUM_PEERS][int];
     int retx_frames[MAX_NODES];
     int retx_counted[MAX_NODES];
     int retx_pair[MAX_NODES][NUM_PEERS];
@@ -886,6 +903,18 @@ package mr_tb_pkg;
     int cqe_written[MAX_NODES];
     int cq_head_seen[MAX_NODES];
     int cq_log2[MAX_NODES];
+
+    // Memory of each node, for the source buffers of PUTs sent again
+    sparse_mem node_mem[MAX_NODES];
+
+    // Ring blocks and LADDR buffers per 64-byte line: the WQEs posted and not yet completed
+    // that use a line, and the WQE whose CQE handed it back to software
+    wqe ring_order[MAX_NODES][$];
+    int line_users[MAX_NODES][longint unsigned];
+    wqe released_by[MAX_NODES][longint unsigned];
+    longint unsigned released_at[MAX_NODES][longint unsigned];
+    longint unsigned reads_checked;
+    int owned_reads;
 
     function new();
       for (int n = 0; n < MAX_NODES; n++) begin
@@ -1013,6 +1042,7 @@ package mr_tb_pkg;
       next_psn[node][dest] = open_psn;
       last_ack_sent[node][dest] = open_psn;
       req_by_psn[node][dest].delete();
+      sent_by_psn[node][dest].delete();
       forget_atomics(node, dest);
       answered_atomics[node][dest].delete();
       outstanding[node][dest].delete();
@@ -1024,6 +1054,7 @@ package mr_tb_pkg;
         peer_state[node][d] = PEER_DISABLED;
         lenient[node][d] = 1;
         req_by_psn[node][d].delete();
+        sent_by_psn[node][d].delete();
         forget_atomics(node, d);
         outstanding[node][d].delete();
         expected_records[node][d].delete();
@@ -1033,6 +1064,7 @@ package mr_tb_pkg;
       cleared_at[node].delete();
       cqe_written[node]  = 0;
       cq_head_seen[node] = 0;
+      buffers_reset(node);
     endfunction
 
     //------------------------------------------------------------------------
@@ -1269,8 +1301,11 @@ package mr_tb_pkg;
         return;
       end
       req_by_psn[node][dst][psn] = f;
-      if (req_by_psn[node][dst].exists((psn - 512) & 24'hFF_FFFF))
+      sent_by_psn[node][dst][psn] = s;
+      if (req_by_psn[node][dst].exists((psn - 512) & 24'hFF_FFFF)) begin
         req_by_psn[node][dst].delete((psn - 512) & 24'hFF_FFFF);
+        sent_by_psn[node][dst].delete((psn - 512) & 24'hFF_FFFF);
+      end
       check(psn == next_psn[node][dst], $sformatf(
             "%s: PSN in sequence (expected %0d)", tag, next_psn[node][dst]));
       next_psn[node][dst] = (psn + 1) & 24'hFF_FFFF;
@@ -1370,10 +1405,13 @@ package mr_tb_pkg;
             tag, ": at most 256 frames from the oldest unretired"});
     endfunction
 
-    // A frame sent again keeps its PSN and its records
+    // A frame sent again keeps its PSN, its records and its payload
     function void request_sent_again(int node, int dst, frame f, int psn);
       frame first = req_by_psn[node][dst][psn];
+      sent_frame s = sent_by_psn[node][dst].exists(psn) ? sent_by_psn[node][dst][psn] : null;
+      bit known = s != null && s.records.size() == first.b[62];
       int offset = 64;
+      int differs = -1;
       bit same = (f.b.size() == first.b.size() && f.b[62] == first.b[62]);
       string tag = $sformatf("node %0d REQ psn %0d to node %0d sent again", node, psn, dst);
       retx_frames[node]++;
@@ -1390,13 +1428,27 @@ package mr_tb_pkg;
         int op = first.b[offset] >> 4;
         int rlen = (first.field(offset, 2) & 12'hFFF) + 1;
         int bytes = op == OP_PUT ? round16(rlen) : ((op == OP_FADD || op == OP_CAS) ? 16 : 0);
+        wqe w = known ? s.records[r] : null;
         for (int i = 0; i < 16 + bytes && offset + i < f.b.size(); i++)
-        if (f.b[offset+i] != first.b[offset+i] && (i < 16 || op != OP_PUT || retx_same_payload))
+        if (f.b[offset+i] != first.b[offset+i] && !payload_may_change(node, w, op, i - 16)) begin
           same = 0;
+          differs = r;
+        end
         offset += 16 + bytes;
       end
-      check(same, $sformatf("%s: records and operands as first sent (%0d and %0d bytes)", tag,
-                            f.b.size(), first.b.size()));
+      check(same, $sformatf(
+            "%s at cycle %0d: records, operands and payload as first sent at cycle %0d (%0d and %0d bytes, %0d and %0d records%s)",
+            tag, f.t_first, first.t_first, f.b.size(), first.b.size(), f.b[62], first.b[62],
+            differs >= 0 ? $sformatf(", record %0d differs", differs) : ""));
+    endfunction
+
+    // A PUT sent again reads its payload again from LADDR, so a byte may differ from the first
+    // copy only where its source line changed after the WQE was posted
+    function bit payload_may_change(int node, wqe w, int op, int index);
+      if (index < 0 || op != OP_PUT || retx_same_payload) return 0;
+      if (w == null || node_mem[node] == null) return 1;
+      if (w.inline_data || index >= w.length) return 0;
+      return node_mem[node].changed_after(w.laddr + index, w.posted_mark);
     endfunction
 
     // A RESP answers the REQ with its PSN, record for record
@@ -1524,6 +1576,7 @@ package mr_tb_pkg;
         for (int b = 0; b < 16; b++) if (strb[g*16+b]) merged[b*8+:8] = new_data[g*128+b*8+:8];
         if (merged == old_data[g*128+:128]) continue;
         position = int'((addr - CQ_BASE) / 16);
+        cqe_landed(node);
         check(position == cqe_written[node] % size, $sformatf(
               "node %0d CQE written at ring position %0d, next is %0d",
               node,
@@ -1539,6 +1592,68 @@ package mr_tb_pkg;
         cqe_written[node]++;
       end
     endfunction
+    //------------------------------------------------------------------------
+    // Reads of ring blocks and LADDR buffers that software owns again
+    //------------------------------------------------------------------------
+    function void buffers_reset(int node);
+      ring_order[node].delete();
+      line_users[node].delete();
+      released_by[node].delete();
+      released_at[node].delete();
+    endfunction
+
+    function void wqe_posted(int node, wqe w);
+      ring_order[node].push_back(w);
+      foreach (w.buffer_lines[i]) begin
+        longint unsigned line = w.buffer_lines[i];
+        if (line_users[node].exists(line)) line_users[node][line]++;
+        else line_users[node][line] = 1;
+      end
+    endfunction
+
+    // The CQE of the oldest WQE in ring order reached memory
+    function void cqe_landed(int node);
+      wqe w;
+      if (ring_order[node].size() == 0) return;
+      w = ring_order[node].pop_front();
+      foreach (w.buffer_lines[i]) begin
+        longint unsigned line = w.buffer_lines[i];
+        if (line_users[node].exists(line) && line_users[node][line] > 0) line_users[node][line]--;
+        released_by[node][line] = w;
+        released_at[node][line] = cycle;
+      end
+    endfunction
+
+    // A line that peers may read or update through a remote window
+    function bit remote_line(int node, longint unsigned line);
+      for (int k = 0; k < NUM_KEYS; k++) begin
+        key_window_t w = engine_keys[node][k];
+        if (!w.valid || (w.rights & (ACC_REMOTE_READ | ACC_REMOTE_ATOMIC)) == 0) continue;
+        if (65'(line) * 64 + 64 > 65'(w.base) && 65'(line) * 64 < 65'(w.base) + 65'(w.length))
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    // An AR handshake. No line of it may belong only to WQEs whose CQEs were written, unless a
+    // peer may read it.
+    function void on_read(int node, longint unsigned addr, int beats);
+      reads_checked++;
+      for (int i = 0; i < beats; i++) begin
+        longint unsigned line = (addr >> 6) + i;
+        if (!released_at[node].exists(line)) continue;
+        if (line_users[node].exists(line) && line_users[node][line] > 0) continue;
+        if (remote_line(node, line)) continue;
+        owned_reads++;
+        if (owned_reads <= 10)
+          check(0, $sformatf(
+                "node %0d reads line %h at cycle %0d, %0d cycles after the CQE of %s handed it back to software",
+                node, line * 64, cycle, cycle - released_at[node][line],
+                released_by[node][line].describe()));
+        break;
+      end
+    endfunction
+
   endclass
 
   //--------------------------------------------------------------------------

@@ -174,6 +174,7 @@ module tb_axi_mem #(
         b.ready_at = cycle + mem_latency[NODE] + jitter();
         reads.push_back(b);
         mem_reads[NODE]++;
+        net.on_read(NODE, araddr, b.beats);
         log_access(MEM_AR, b);
       end
       if (awvalid && awready) begin

@@ -132,6 +132,7 @@ tracked_request get_at_slot[NODES][int];
 tracked_request put_lines[NODES][longint unsigned][$];
 tracked_request land_lines[NODES][longint unsigned][$];
 tracked_frame unseen[NODES][NODES][$];
+bit first_left[NODES][NODES][int];
 int unseen_in_epoch[NODES][int];
 int put_next[NODES];
 int land_next[NODES];
@@ -344,6 +345,11 @@ function automatic void request_left(int node, frame f);
   t = new();
   t.psn = f.field(48, 3);
   t.has_get = 0;
+
+  // Match only the first send. A copy can leave after its WQEs completed and their slots took
+  // new WQEs, and the switch checks that it carries the records of the first send.
+  if (first_left[node][dst].exists((f.b[46] << 24) | t.psn)) return;
+  first_left[node][dst][(f.b[46]<<24)|t.psn] = 1;
   offset = 64;
   for (int r = 0; r < f.b[62] && offset + 16 <= f.b.size(); r++) begin
     int op;

@@ -329,6 +329,7 @@ module tb_top;
     net.verbose = $test$plusargs("VERBOSE");
     for (int n = 0; n < NODES; n++) begin
       memories[n] = new(n);
+      net.node_mem[n] = memories[n];
       mem_latency[n] = 115;
       mem_ready_pct[n] = 100;
       mem_valid_pct[n] = 100;
@@ -381,6 +382,10 @@ module tb_top;
     if ($test$plusargs("CAPTURE_CHECK")) check_captures(capture_dir, test);
     if (net.open_psn != 0)
       $display("[%0t] %0d sessions crossed the PSN wrap", $time, net.wrap_crossings);
+    $display("[%0t] %0d AXI reads checked against the buffers of completed WQEs, %0d into one",
+             $time, net.reads_checked, net.owned_reads);
+    check(net.owned_reads == 0, $sformatf(
+          "no read of a ring block or LADDR buffer after its CQE (%0d)", net.owned_reads));
     $display("[%0t] %0d checks, %0d failed, %0d fence violations", $time, checks_run, errors_seen,
              net.fence_violations);
     $display("[%0t] ACK state of %0d frames checked against delivered PSNs, %0d with SACK bits",
