@@ -87,18 +87,24 @@ task automatic post_retired_batches(int node, int batches, int put_pct, int gap_
   end
 endtask
 
-// Hold a node's TX port for 500 to longest cycles at random times until the round ends
-bit retired_stalls_on;
-int retired_stalls[NODES];
+// Pause both TX ports at random times until the round ends. One port runs again after 2,000
+// to longest cycles, so that the other engine's frames time out twice and are then answered,
+// and the other port 200 to 1,500 cycles later.
+bit retired_pauses_on;
+int retired_pauses;
 
-task automatic stall_tx_randomly(int node, int ready, int longest);
-  while (retired_stalls_on) begin
-    hosts[node].cycles($urandom_range(6000, 1500));
-    if (!retired_stalls_on || longest < 500) break;
-    mac_tx_ready_pct[node] = 0;
-    retired_stalls[node]++;
-    hosts[node].cycles($urandom_range(longest, 500));
-    mac_tx_ready_pct[node] = ready;
+task automatic pause_tx_randomly(int ready, int longest);
+  while (retired_pauses_on && longest >= 2000) begin
+    int first = $urandom_range(1);
+    hosts[0].cycles($urandom_range(8000, 3000));
+    if (!retired_pauses_on) break;
+    mac_tx_ready_pct[0] = 0;
+    mac_tx_ready_pct[1] = 0;
+    retired_pauses++;
+    hosts[0].cycles($urandom_range(longest, 2000));
+    mac_tx_ready_pct[first] = ready;
+    hosts[0].cycles($urandom_range(1500, 200));
+    mac_tx_ready_pct[1-first] = ready;
   end
 endtask
 
@@ -214,7 +220,7 @@ task automatic test_retx_retired_loss();
   int hold;
   int jitter;
   int tx_ready;
-  int stall;
+  int pause;
   int most_records = 0;
   int full_get_frames = 0;
   string name = "retx_retired_loss";
@@ -224,7 +230,7 @@ task automatic test_retx_retired_loss();
   if (!$value$plusargs("HOLD=%d", hold)) hold = 30;
   if (!$value$plusargs("JITTER=%d", jitter)) jitter = 300;
   if (!$value$plusargs("TX_READY=%d", tx_ready)) tx_ready = 100;
-  if (!$value$plusargs("STALL=%d", stall)) stall = 3000;
+  if (!$value$plusargs("PAUSE=%d", pause)) pause = 4500;
   bring_up(6, 10, 4096, hold);
   fill_all(FAULT_WINDOW);
   clear_fault_counts();
@@ -243,16 +249,15 @@ task automatic test_retx_retired_loss();
     string label = $sformatf("%s round %0d", name, r);
     $display("[%0t] %s: %0d batches from each node", $time, label, batches);
     start_round();
-    retired_stalls_on = 1;
+    retired_pauses_on = 1;
     fork
-      stall_tx_randomly(0, tx_ready, stall);
-      stall_tx_randomly(1, tx_ready, stall);
+      pause_tx_randomly(tx_ready, pause);
     join_none
     fork
       post_retired_batches(0, batches, 50, 0, 150);
       post_retired_batches(1, batches, 50, 0, 150);
     join
-    retired_stalls_on = 0;
+    retired_pauses_on = 0;
     finish_episode(label, 200000);
     check_round(label);
   end
@@ -267,9 +272,9 @@ task automatic test_retx_retired_loss();
     if (f.b[62] > most_records) most_records = f.b[62];
     if (f.b[62] >= 8 && request_has_get(f)) full_get_frames++;
   end
-  $display("[%0t] %s: largest REQ frame %0d records, %0d frames of 8 or more with GETs, %0d and %0d frames sent again, %0d and %0d TX stalls",
+  $display("[%0t] %s: largest REQ frame %0d records, %0d frames of 8 or more with GETs, %0d and %0d frames sent again, %0d TX pauses",
            $time, name, most_records, full_get_frames, net.retx_frames[0], net.retx_frames[1],
-           retired_stalls[0], retired_stalls[1]);
+           retired_pauses);
   check(net.faults.dropped[0][1] + net.faults.dropped[1][0] > 0 &&
             net.retx_frames[0] + net.retx_frames[1] > 0, $sformatf(
         "%s: frames were dropped (%0d and %0d) and sent again", name, net.faults.dropped[0][1],

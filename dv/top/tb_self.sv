@@ -617,6 +617,53 @@ module tb_self;
           ));
   endtask
 
+  //--------------------------------------------------------------------------
+  // Buffer ownership and the payload of a copy
+  //--------------------------------------------------------------------------
+  task automatic self_buffers();
+    wqe put = new(0);
+    wqe other = new(0);
+    longint unsigned line;
+    put.opcode = OP_PUT;
+    put.laddr = LOCAL_BASE + 64'h1010;
+    put.length = 100;
+    put.buffer_lines = '{SQ_BASE >> 6, put.laddr >> 6, (put.laddr >> 6) + 1};
+    other.opcode = OP_GET;
+    other.buffer_lines = '{(SQ_BASE >> 6) + 1, (put.laddr >> 6) + 1};
+    line = put.laddr >> 6;
+    net.node_mem[0] = memories[0];
+    net.buffers_reset(0);
+
+    // Reads while the WQE is live pass, and a read of its line after its CQE fails
+    net.wqe_posted(0, put);
+    net.on_read(0, line * 64, 2);
+    net.cqe_landed(0);
+    net.wqe_posted(0, other);
+    net.on_read(0, (line + 1) * 64, 1);
+    expect_failures   = 1;
+    failures_provoked = 0;
+    net.on_read(0, line * 64, 1);
+    net.on_read(0, SQ_BASE, 1);
+    expect_failures = 0;
+    check(failures_provoked == 2 && net.owned_reads == 2, $sformatf(
+          "reads of a ring block and a buffer after their CQE are flagged (%0d)",
+          failures_provoked));
+    net.cqe_landed(0);
+    net.buffers_reset(0);
+    net.owned_reads = 0;
+
+    // A payload byte of a copy may change only where its source line was written
+    put.posted_mark = sparse_mem::changes;
+    check(!net.payload_may_change(0, put, OP_PUT, 5), "an unchanged source byte must match");
+    memories[0].write_byte(put.laddr + 70, 8'h5A);
+    check(net.payload_may_change(0, put, OP_PUT, 70) && !net.payload_may_change(0, put, OP_PUT, 5),
+          "a byte of a source line written after posting may change, and only there");
+    check(!net.payload_may_change(0, put, OP_PUT, 100) &&
+              !net.payload_may_change(0, put, OP_PUT, -1), "padding and headers must match");
+    put.inline_data = 1;
+    check(!net.payload_may_change(0, put, OP_PUT, 70), "inline data must match");
+  endtask
+
   initial begin
     string capture_dir;
     if (!$value$plusargs("CAPTURE_DIR=%s", capture_dir)) begin
@@ -654,6 +701,8 @@ module tb_self;
     self_resolve();
     $display("[%0t] self_check: memory model", $time);
     self_memory();
+    $display("[%0t] self_check: buffer ownership", $time);
+    self_buffers();
     $display("[%0t] self_check: MAC and switch", $time);
     self_mac_switch(capture_dir, $test$plusargs("CAPTURE_CHECK"));
 
