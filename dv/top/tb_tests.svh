@@ -1228,6 +1228,7 @@ endtask
 `include "tb_ack_hole_tests.svh"
 `include "tb_dispatch_tests.svh"
 `include "tb_retx_retired_tests.svh"
+`include "tb_retx_hold_tests.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1304,6 +1305,7 @@ task automatic run_test(string name);
       if (!found) run_reset_port_test(name, found);
       if (!found) run_dispatch_test(name, found);
       if (!found) run_retx_retired_test(name, found);
+      if (!found) run_retx_hold_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
