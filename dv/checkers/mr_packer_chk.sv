@@ -90,6 +90,8 @@ module mr_packer_chk #(
     input logic [SLOT_W-1:0] s_retx_head_slot,
     input logic [       6:0] s_retx_count,
     input logic              m_frame_retx,
+    input logic              retx_issued,
+    input logic              retx_walking,
     input logic              spare_free,
     input logic              spare_live,
     input logic [      23:0] spare_psn,
@@ -188,6 +190,12 @@ module mr_packer_chk #(
   a_retx_free :
   assert property (s_retx_valid && s_retx_ready |-> spare_free && s_retx_count != 7'd0)
   else $error("packer: retransmit request taken while the spare region is in use");
+
+  // The reads of a frame sent again are reported once, while its spare frame
+  // is still in the region and after every WQE image of it has been read
+  a_retx_issued_live :
+  assert property (retx_issued |-> spare_live && !retx_walking)
+  else $error("packer: reads reported with no frame being built again");
 
   // The spare region holds only the frame sent again, and new frames never
   // use it
@@ -299,6 +307,8 @@ bind mr_packer mr_packer_chk #(
     .s_retx_head_slot(s_retx_head_slot),
     .s_retx_count(s_retx_count),
     .m_frame_retx(m_frame_retx),
+    .retx_issued(retx_issued),
+    .retx_walking(u_retx.busy),
     .spare_free(u_out.spare_free),
     .spare_live(u_out.spare_live_reg),
     .spare_psn(u_out.spare_psn_reg),
