@@ -24,11 +24,13 @@ task automatic test_retx_build_hold();
   frame_rule held;
   frame copies[$];
 
-  // Slow read acceptance spreads the copy's payload reads over about 200 cycles
+  // Gather the PUTs in one frame
   for (int n = 0; n < NODES; n++) mem_latency[n] = 40;
   bring_up(7, 10, 4096, 400);
   fill_all(16384);
   retx_setup(1500, 15);
+
+  // Spread the copy's payload reads over about 200 cycles
   mem_ready_pct[0] = 25;
 
   // Post the PUTs, holding every ACK from the peer
