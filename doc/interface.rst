@@ -769,8 +769,9 @@ frame whose RESP has been received is landing and is not sent again). The
 frame keeps its PSN, its WQEs and its records. It is built again from the
 submission ring's WQEs, and PUT payload is read again from LADDR. Each
 frame sent again in this way raises the destination's retry count by one,
-and the count returns to zero when the oldest unretired frame retires. When a timeout finds the retry count equal
-to RETRY_LIMIT, nothing is sent. The destination goes DOWN instead, each WQE
+and the count returns to zero when the oldest unretired frame retires. When
+a timeout finds the retry count at or above RETRY_LIMIT, nothing is sent.
+The destination goes DOWN instead, each WQE
 of its open frames completes with RETRY_EXCEEDED in ring order, its queued
 WQEs complete with PEER_DOWN, and its answered frames finish normally.
 
@@ -797,6 +798,20 @@ the round trip under load, because a probe that expires before the ACK of
 the oldest frame arrives sends that frame once more for nothing. A
 destination that stops answering goes DOWN up to PROBE cycles later than
 without probes. PROBE is 0 at reset, which turns probes off.
+
+A frame chosen to be sent again, by a timeout, a probe or a fast
+retransmission, is checked once more when the engine starts to build the
+copy. If the frame has retired or its RESP has been received by then, the
+copy is dropped. A dropped copy is not sent, is not counted in RETX_TIMEOUT
+or RETX_SACK and does not raise the retry count. Once a copy is being built,
+the frame's WQEs complete only after the copy has read every one of them and
+issued every PUT payload read from LADDR. A copy therefore never carries the
+records of other WQEs, and the engine never reads a buffer after its CQE has
+been written. A copy whose frame retires or is answered while the copy is
+built is still sent, unless the destination leaves UP first. Copies are
+built one at a time, so timeouts that expire while an earlier copy waits for
+TX each send a copy in turn, and the retry count can pass RETRY_LIMIT before
+the next timeout finds it.
 
 A retransmitted frame has priority over new REQ frames that the packer has
 not yet offered to TX, and comes after ACK and RESP frames. Up to four new

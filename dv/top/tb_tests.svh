@@ -1230,6 +1230,8 @@ endtask
 `include "tb_dispatch_tests.svh"
 `include "tb_mem_error_tests.svh"
 `include "tb_bad_ack_tests.svh"
+`include "tb_retx_retired_tests.svh"
+`include "tb_retx_hold_tests.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1307,6 +1309,8 @@ task automatic run_test(string name);
       if (!found) run_reset_port_test(name, found);
       if (!found) run_dispatch_test(name, found);
       if (!found) run_bad_ack_test(name, found);
+      if (!found) run_retx_retired_test(name, found);
+      if (!found) run_retx_hold_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
