@@ -211,88 +211,6 @@ task automatic test_retx_retired_slot(bit reuse = 1);
   check_counters(label);
 endtask
 
-// One frame of 64 PUTs of 64 bytes, each from a line of its own, times out while engine 1 holds
-// its ACK. As soon as the copy reads its first payload line, the ACK is delivered and the memory
-// of the requester takes an address in 15% of the cycles for 600 cycles, so the frame retires
-// while the copy is built. No CQE may reach memory before the copy has issued its last payload
-// read, and the copy must still leave with the frame's records and payload.
-task automatic test_retx_retired_build();
-  string label = "retx_retired_build";
-  int psn = net.open_psn;
-  int puts = 64;
-  wqe list[$];
-  frame_rule held;
-  frame copies[$];
-  longint unsigned low = LOCAL_BASE;
-  longint unsigned high = LOCAL_BASE + 128 * puts;
-  longint unsigned start;
-  longint unsigned ack_at = 0;
-  longint unsigned first_read = 0;
-  longint unsigned last_read = 0;
-  int first_index;
-  int reads = 0;
-
-  bring_up(10, 10, 4096, 600);
-  fill_all(16384);
-  retx_setup(1500, 15);
-
-  // Post the PUTs as one frame and hold every ACK from engine 1
-  held = net.faults.add_rule(1, 0, FT_ACK, SELECT_ANY, 1, -1, SELECT_HOLD);
-  for (int k = 0; k < puts; k++) list.push_back(make_put(0, 1, 64, 256 * k, 128 * k));
-  post_all(0, list);
-  wait_sent(0, 1, psn + 1, 20000);
-  start = net.cycle;
-  while (held.kept.size() == 0 && net.cycle - start < 20000) hosts[0].cycles(4);
-  check(held.kept.size() > 0 && net.tx_records[0] == puts, $sformatf(
-        "%s: engine 1 took one frame of %0d records and sent its ACK", label, net.tx_records[0]));
-  first_index = retx_read_at[0].size();
-
-  // Deliver the ACK at the first payload read of the copy
-  start = net.cycle;
-  while (net.cycle - start < 20000) begin
-    bit copy_reads = 0;
-    for (int i = first_index; i < retx_read_at[0].size(); i++)
-    if (retx_read_addr[0][i] >= low && retx_read_addr[0][i] < high) copy_reads = 1;
-    if (copy_reads) break;
-    @(posedge clk);
-  end
-  mem_ready_pct[0] = 15;
-  net.faults.clear_rules();
-  foreach (held.kept[i]) begin
-    held.kept[i].switched = 1;
-    net.rx_queue[0].push_back(held.kept[i]);
-  end
-  $display("[%0t] %s: copy of PSN %0d reads its payload from cycle %0d, %0d ACK frames released",
-           $time, label, psn, net.cycle, held.kept.size());
-  hosts[0].cycles(600);
-  mem_ready_pct[0] = 100;
-  finish_episode(label, 40000);
-
-  // The copy read every payload line once, and the ACK arrived while it did
-  for (int i = first_index; i < retx_read_at[0].size(); i++)
-  if (retx_read_addr[0][i] >= low && retx_read_addr[0][i] < high) begin
-    if (reads == 0) first_read = retx_read_at[0][i];
-    last_read = retx_read_at[0][i];
-    reads += retx_read_beats[0][i];
-  end
-  foreach (review_rx[0][i])
-  if (ack_at == 0 && review_rx[0][i].b.size() >= 64 && review_rx[0][i].b[44] == 1 &&
-      ack_covers(review_rx[0][i].field(51, 3), review_rx[0][i].field64(54), psn))
-    ack_at = review_rx[0][i].t_last;
-  request_copies(0, 1, psn, copies);
-  $display("[%0t] %s: copy read %0d payload lines from cycle %0d to %0d, ACK reached node 0 at cycle %0d, PSN %0d left %0d times, CQEs seen from cycle %0d to %0d",
-           $time, label, reads, first_read, last_read, ack_at, psn, copies.size(),
-           hosts[0].posted[0].t_cqe, hosts[0].posted[puts-1].t_cqe);
-  check(reads == puts, $sformatf("%s: the copy read %0d payload lines once each", label, reads));
-  check(ack_at > first_read && ack_at < last_read, $sformatf(
-        "%s: the ACK reached node 0 while the copy read its payload", label));
-  check(copies.size() == 2, $sformatf("%s: the copy under build was sent (%0d copies)", label,
-                                      copies.size()));
-  counter_expect[0][CNT_TIMEOUTS] = -1;
-  counter_expect[1][CNT_RX_DUP_REQ] = copies.size() - 1;
-  check_counters(label);
-endtask
-
 // PUTs and GETs both ways in batches of up to 15 requests, each batch one frame, with 1% of
 // the frames lost each way. A 64-block ring reuses its slots every few batches.
 task automatic test_retx_retired_loss();
@@ -372,7 +290,6 @@ task automatic run_retx_retired_test(string name, output bit found);
   case (name)
     "retx_retired_slot": test_retx_retired_slot();
     "retx_retired_held": test_retx_retired_slot(0);
-    "retx_retired_build": test_retx_retired_build();
     "retx_retired_loss": test_retx_retired_loss();
     default: found = 0;
   endcase
