@@ -26,12 +26,19 @@ function automatic void check_put_copy(string label, int index, frame f, wqe w);
         label, index, f.field(48, 3), w.length, w.raddr, f.b.size(), f.b[62], f.field64(72), bad));
 endfunction
 
-// REQ frames at one stream that carry a record at RADDR
-function automatic int frames_with_raddr(ref frame frames[$], input int dst,
-                                         input longint unsigned raddr);
+// REQ frames to dst at a node's TX or RX stream that carry a record at RADDR
+function automatic int frames_with_raddr(bit transmit, int node, int dst,
+                                         longint unsigned raddr);
   int count = 0;
-  foreach (frames[i])
-  if (is_request(frames[i], dst) && frame_touches(frames[i], raddr, raddr + 1)) count++;
+  if (transmit) begin
+    foreach (review_tx[node][i])
+    if (is_request(review_tx[node][i], dst) && frame_touches(review_tx[node][i], raddr, raddr + 1))
+      count++;
+  end else begin
+    foreach (review_rx[node][i])
+    if (is_request(review_rx[node][i], dst) && frame_touches(review_rx[node][i], raddr, raddr + 1))
+      count++;
+  end
   return count;
 endfunction
 
@@ -199,13 +206,13 @@ task automatic test_retx_retired_slot(bit reuse = 1);
     a_copies++;
   $display("[%0t] %s: PSN %0d left %0d times, %0d copies reached A", $time, label, psn,
            copies.size(), a_copies);
-  check(frames_with_raddr(review_tx[0], peer_a, second_put.raddr) == 0, $sformatf(
+  check(frames_with_raddr(1, 0, peer_a, second_put.raddr) == 0, $sformatf(
         "%s: no frame to A carries the PUT to B", label));
-  check(frames_with_raddr(review_tx[0], peer_b, second_put.raddr) == reuse &&
-            frames_with_raddr(review_rx[peer_b], peer_b, second_put.raddr) == reuse, $sformatf(
+  check(frames_with_raddr(1, 0, peer_b, second_put.raddr) == reuse &&
+            frames_with_raddr(0, peer_b, peer_b, second_put.raddr) == reuse, $sformatf(
         "%s: the PUT to B left %0d times and reached B %0d times", label,
-        frames_with_raddr(review_tx[0], peer_b, second_put.raddr),
-        frames_with_raddr(review_rx[peer_b], peer_b, second_put.raddr)));
+        frames_with_raddr(1, 0, peer_b, second_put.raddr),
+        frames_with_raddr(0, peer_b, peer_b, second_put.raddr)));
   counter_expect[0][CNT_TIMEOUTS] = 3;
   counter_expect[peer_a][CNT_RX_DUP_REQ] = a_copies - 1;
   check_counters(label);
