@@ -1059,7 +1059,8 @@ handshake follows 16 cycles after the ACK's last beat.
 The units are written to hold at most one 32-bit add or compare in a stage,
 and wider arithmetic (the 64-bit address compares and the IPv4 checksum)
 spans several stages. ``make synth`` meets the 1,739 ps clock by its layout
-estimate. Place and route has not been run.
+estimate, and ``make pnr`` lays out each unit at that clock (see
+``syn/pnr/README.rst``).
 
 RAMs
 ----
