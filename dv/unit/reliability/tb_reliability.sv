@@ -1275,6 +1275,64 @@ module tb_reliability;
     cfg_retry_limit = 4'd3;
   endtask
 
+  // RESP landings while a copy holds the retire walks. The copy of one frame is built for
+  // +hold_land=<cycles> (150 by default). Its frame retires first, a cumulative ACK then
+  // fills the retire queue behind it, and the RESPs of 20 answered GET frames land. Every
+  // landing must still retire its frame once the copy's reads are issued.
+  task automatic hold_land_test();
+    int p = 2;
+    int q = 1;
+    int g = 3;
+    int hold;
+    logic [23:0] f0;
+    logic [23:0] g0;
+    if (!$value$plusargs("hold_land=%d", hold)) hold = 150;
+    $display("tb_reliability: RESP landings while a copy is built for %0d cycles", hold);
+    cfg_rto = 24'd60000;
+    retx_strict = 1;
+    clear_logs();
+
+    // Answer 20 GET frames
+    g0 = m_next[g];
+    for (int k = 0; k < 20; k++) send_frame(g, 1, 1, 0);
+    for (int k = 0; k < 20; k++) resp_check(g, g0 + k);
+
+    // Open frames of a second peer for the cumulative ACK
+    for (int k = 0; k < 14; k++) send_frame(q, 1, 0, 0);
+
+    // Send one frame again by SACK and retire it while its copy is built
+    build_cycles = hold;
+    f0 = m_next[p];
+    send_frame(p, 1, 0, 0);
+    send_frame(p, 1, 0, 0);
+    if (hold != 0) begin
+      issue_ack(p, f0, 64'd1);
+      wait_retx(1, 200);
+      check(retx_log.size() == 1 && retx_log[0] == f0, "copy of the SACK hole taken");
+    end
+    issue_ack(p, f0 + 2, 64'd0);
+    $display("tb_reliability: frame %06x retired under its copy, %0d build cycles left", f0,
+             build_left);
+
+    // Fill the retire queue, then land every GET frame
+    issue_ack(q, m_next[q], 64'd0);
+    repeat (40) @(posedge clk);
+    for (int k = 0; k < 20; k++) issue_land(g, g0 + k);
+    $display("tb_reliability: 20 landings issued, %0d build cycles left", build_left);
+    check(build_left > 0 || hold == 0, "landings issued while the copy is built");
+
+    wait_build();
+    build_cycles = 0;
+    settle();
+    catch_up(p);
+    catch_up(q);
+    catch_up(g);
+    compare_all("landings under a copy");
+    check(m_base[g] == m_next[g], $sformatf("GET peer base %06x reaches next %06x", m_base[g],
+                                            m_next[g]));
+    retx_strict = 0;
+  endtask
+
   // Credit window halving and regrowth
   task automatic credit_test();
     int p = 2;
@@ -1371,6 +1429,14 @@ module tb_reliability;
     rst <= 0;
     repeat (3) @(posedge clk);
     for (int p = 0; p < NUM_PEERS; p++) peer_open(p);
+
+    if ($test$plusargs("hold_land")) begin
+      hold_land_test();
+      $display("tb_reliability: %0d checks, %0d errors", checks, errors);
+      if (errors == 0 && checks > 0) $display("TEST PASSED");
+      else $error("TEST FAILED");
+      $finish;
+    end
 
     // Open right after a down scan, while its last read is in the pipeline
     $display("tb_reliability: open right after a down scan");
