@@ -2002,6 +2002,7 @@ package mr_tb_pkg;
   // Memory and MAC knobs per node
   int mem_latency[MAX_NODES];
   int mem_ready_pct[MAX_NODES];
+  int mem_ar_ready_pct[MAX_NODES];
   int mem_valid_pct[MAX_NODES];
   bit mem_hold_b[MAX_NODES];
   bit mem_stall_writes[MAX_NODES];

@@ -324,7 +324,9 @@ module tb_axi_mem #(
       mem_open[NODE] = reads.size() + writes.size() + responses.size() + beats.size();
       awready <= chance(mem_ready_pct[NODE]) && !mem_stall_writes[NODE];
       wready  <= chance(mem_ready_pct[NODE]) && !mem_stall_writes[NODE];
-      arready <= chance(mem_ready_pct[NODE]);
+      // Draw for the read address knob only when it is set, so that other runs keep their draws
+      arready <= chance(mem_ready_pct[NODE]) &&
+          (mem_ar_ready_pct[NODE] >= 100 || chance(mem_ar_ready_pct[NODE]));
     end
   end
 endmodule

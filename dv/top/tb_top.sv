@@ -332,6 +332,7 @@ module tb_top;
       net.node_mem[n] = memories[n];
       mem_latency[n] = 115;
       mem_ready_pct[n] = 100;
+      mem_ar_ready_pct[n] = 100;
       mem_valid_pct[n] = 100;
       mac_tx_ready_pct[n] = 100;
       mac_rx_valid_pct[n] = 100;
