@@ -260,11 +260,64 @@ task automatic test_drr_share();
   check_counters("drr_share");
 endtask
 
+// A destination blocked for response credit while another stays backlogged. Node 0 posts 48
+// GETs of 64 bytes to node 1 among 300 PUTs of 256 bytes to node 2, with node 1's RESPs held,
+// so node 1 uses up its credit of 32 records and stays blocked with requests queued. The RESPs
+// are delivered while node 2 is still backlogged. The credit they return must let node 1 form
+// again without a frame of its own to unblock it, and every request must complete.
+task automatic test_drr_blocked_credit();
+  int quantum;
+  int gets = 48;
+  string label = "drr_blocked_credit";
+  wqe list[$];
+  frame_rule held;
+  longint unsigned start;
+  int blocked_cycles = 0;
+  if (!$value$plusargs("QUANTUM=%d", quantum)) quantum = 0;
+  bring_up(10, 10, 4096, 64);
+  fill_all(131072);
+  hosts[0].write_reg(REG_DRR_QUANTUM, quantum);
+  held = net.faults.add_rule(1, 0, FT_RESP, SELECT_ANY, 1, -1, SELECT_HOLD);
+  for (int i = 0; i < 300; i++) begin
+    if (i % 6 == 0 && list.size() / 7 < gets)
+      list.push_back(make_get(0, 1, 64, 64 * (i / 6), 65536 + 64 * (i / 6)));
+    list.push_back(make_put(0, 2, 256, 256 * i, 256 * i));
+  end
+  post_all(0, list);
+
+  // Wait for node 1's credit to run out, with its queue blocked
+  start = net.cycle;
+  while (net.cycle - start < 3000) begin
+    hosts[0].cycles(1);
+`ifndef MR_GATE_LEVEL
+    if (g_node[0].u_dut.u_engine.g_lane[0].u_lane.u_packer.u_sched.blocked_reg[1]) blocked_cycles++;
+`endif
+  end
+  check(blocked_cycles > 0, $sformatf("%s: node 1 blocked for %0d cycles before the release",
+                                      label, blocked_cycles));
+  $display("[%0t] %s: %0d RESP frames of node 1 held, node 1 blocked for %0d cycles", $time,
+           label, held.kept.size(), blocked_cycles);
+`ifndef MR_GATE_LEVEL
+  check(g_node[0].u_dut.u_engine.g_lane[0].u_lane.u_packer.nonempty[2], $sformatf(
+        "%s: node 2 still has requests queued at the release", label));
+`else
+  check(0, $sformatf("%s: the netlist has no queue state to check", label));
+`endif
+  net.faults.clear_rules();
+  foreach (held.kept[i]) begin
+    held.kept[i].switched = 1;
+    net.rx_queue[0].push_back(held.kept[i]);
+  end
+  hosts[0].wait_done(200000, label);
+  finish_episode(label, 200000);
+endtask
+
 task automatic run_dispatch_test(string name, output bit found);
   found = 1;
   case (name)
     "mtu_lowered": test_mtu_lowered();
     "drr_share": test_drr_share();
+    "drr_blocked_credit": test_drr_blocked_credit();
     default: found = 0;
   endcase
 endtask
