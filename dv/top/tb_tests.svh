@@ -1232,6 +1232,7 @@ endtask
 `include "tb_bad_ack_tests.svh"
 `include "tb_retx_retired_tests.svh"
 `include "tb_retx_hold_tests.svh"
+`include "tb_retx_drop_tests.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1311,6 +1312,7 @@ task automatic run_test(string name);
       if (!found) run_bad_ack_test(name, found);
       if (!found) run_retx_retired_test(name, found);
       if (!found) run_retx_hold_test(name, found);
+      if (!found) run_retx_drop_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
