@@ -496,16 +496,21 @@ the offer at once, because nothing but a retransmission makes it busy, and
 a frame once offered stays until it is taken.
 
 The decision that offers a frame also sets the build hold with the frame's
-head slot. ``mr_rel_retire`` does not request the slot walk of a retired
-frame with that head slot while the hold is set, so none of the frame's done
-slots reaches the commit unit and its WQEs cannot complete. A head slot
-names one frame, because a slot is reused only after its WQE completes. The
+head slot. When ``mr_rel_retire`` takes a retired frame with that head slot
+while the hold is set, it parks the frame in a register of its own and walks
+the retires behind it, so none of the frame's done slots reaches the commit
+unit and its WQEs cannot complete, while the retire queue still drains for
+the ring's landings, which have no ready and need room in it. The parked
+frame is walked first once the hold no longer names it. A head slot names
+one frame, because a slot is reused only after its WQE completes, and one
+copy is held at a time, so one parked frame is enough. The
 packer pulses ``retx_issued`` a cycle after the payload fetch has passed the
 marker of the spare frame. By then every WQE image of the copy has been read
 and every payload read has been issued, and the pulse clears the hold. A
 retirement of the frame is decided in the same decision stage, one cycle
-after the check at the earliest, and its walk is requested a cycle after
-that, while the hold is visible from the cycle after the check. A copy whose
+after the check at the earliest, and it reaches the retire walker in that
+cycle at the earliest, while the hold is visible from the cycle after the
+check. A copy whose
 frame retires, is answered or goes DOWN under the hold is still built, and
 its frame completes when the hold ends.
 

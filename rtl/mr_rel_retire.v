@@ -124,19 +124,41 @@ module mr_rel_retire #(
   reg [7:0] credit_peer_reg;
   reg [6:0] credit_records_reg;
 
-  // Hold the walk of the frame whose copy is being built. Slots are unique
-  // until their WQEs complete, so the head slot names the frame.
-  wire walk_held = hold_valid && (walk_head == hold_slot);
-  wire walk_start = (walk_state == K_REQ) && !walk_held;
+  // Park the retire of the frame whose copy is being built and walk the
+  // retires behind it meanwhile. A stopped walker would fill the retire queue,
+  // and the ring's landings, which have no ready, need room in it. Slots are
+  // unique until their WQEs complete, so the head slot names the frame, and
+  // only one copy is held at a time, so one parked entry is enough.
+  reg park_valid_reg;
+  reg [RET_W-1:0] park_data_reg;
 
-  wire walk_beat = (walk_state == K_BEATS) && s_walk_valid && m_done_ready;
-  wire walk_end = walk_beat && s_walk_last;
+  wire walk_end = (walk_state == K_BEATS) && s_walk_valid && m_done_ready && s_walk_last;
+  wire walk_free = (walk_state == K_IDLE) || walk_end;
+  wire park_held = hold_valid && (park_data_reg[R_HEAD+:SLOT_W] == hold_slot);
+  wire unpark = park_valid_reg && !park_held && walk_free;
+
   // Start the walk of a retire that finds the queue empty and the walker idle
-  assign ret_direct = ret_push_valid && !ret_valid && (walk_state == K_IDLE);
-  assign ret_pop = ret_valid && ((walk_state == K_IDLE) || walk_end);
-  wire walk_take = ret_pop || ret_direct;
-  wire [RET_W-1:0] walk_entry = ret_valid ? ret_data : ret_push_data;
+  assign ret_direct = ret_push_valid && !ret_valid && (walk_state == K_IDLE) && !unpark;
+  assign ret_pop = ret_valid && walk_free && !unpark;
+  wire queue_take = ret_pop || ret_direct;
+  wire [RET_W-1:0] queue_entry = ret_valid ? ret_data : ret_push_data;
+  wire queue_held = hold_valid && (queue_entry[R_HEAD+:SLOT_W] == hold_slot) &&
+      (queue_entry[R_COUNT+:MR_REC_CNT_W] != 7'd0);
+  wire park = queue_take && queue_held;
+
+  wire walk_take = unpark || (queue_take && !queue_held);
+  wire [RET_W-1:0] walk_entry = unpark ? park_data_reg : queue_entry;
   wire empty_frame = (walk_entry[R_COUNT+:MR_REC_CNT_W] == 7'd0);
+
+  always @(posedge clk) begin
+    if (rst) park_valid_reg <= 1'b0;
+    else if (park) park_valid_reg <= 1'b1;
+    else if (unpark) park_valid_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (park) park_data_reg <= queue_entry;
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -144,7 +166,7 @@ module mr_rel_retire #(
     end else begin
       if (walk_take) walk_state <= empty_frame ? K_IDLE : K_REQ;
       else if (walk_end) walk_state <= K_IDLE;
-      else if (walk_start && m_walk_ready) walk_state <= K_BEATS;
+      else if ((walk_state == K_REQ) && m_walk_ready) walk_state <= K_BEATS;
     end
   end
 
@@ -203,7 +225,7 @@ module mr_rel_retire #(
 
   assign resp_held = (held_count[epoch_cur] != {HELD_W{1'b0}});
 
-  assign m_walk_valid = walk_start;
+  assign m_walk_valid = (walk_state == K_REQ);
   assign m_walk_slot = walk_head;
   assign m_walk_count = walk_count;
   assign m_done_valid = (walk_state == K_BEATS) && s_walk_valid;
@@ -218,7 +240,7 @@ module mr_rel_retire #(
   assign credit_ret_peer = credit_peer_reg;
   assign credit_ret_records = credit_records_reg;
 
-  assign retire_idle = !ret_valid && (walk_state == K_IDLE);
+  assign retire_idle = !ret_valid && (walk_state == K_IDLE) && !park_valid_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, ret_push_ready};

@@ -18,7 +18,9 @@ module mr_rel_retire_chk #(
     input logic [SLOT_W-1:0] m_done_slot,
     input logic [7:0] m_done_status,
     input logic hold_valid,
-    input logic [SLOT_W-1:0] hold_slot
+    input logic [SLOT_W-1:0] hold_slot,
+    input logic park,
+    input logic park_valid
 );
 
   a_retire_room :
@@ -78,6 +80,10 @@ module mr_rel_retire_chk #(
       hold_valid |-> !(m_walk_valid && m_walk_slot == hold_slot) &&
       !(walk_on && walk_first == hold_slot));
 
+  // One retire at most waits for the copy, because one copy is held at a time
+  a_park_once :
+  assert property (@(posedge clk) disable iff (rst || $sampled(rst)) park |-> !park_valid);
+
 endmodule
 
 bind mr_rel_retire mr_rel_retire_chk #(
@@ -99,5 +105,7 @@ bind mr_rel_retire mr_rel_retire_chk #(
     .m_done_slot(m_done_slot),
     .m_done_status(m_done_status),
     .hold_valid(hold_valid),
-    .hold_slot(hold_slot)
+    .hold_slot(hold_slot),
+    .park(park),
+    .park_valid(park_valid_reg)
 );

@@ -43,7 +43,7 @@ module mr_reliability_cov (
   c_retx_dropped :
   cover property (@(posedge clk) disable iff (rst) fast_drop);
 
-  // Retire walk of a frame waiting for its copy's reads
+  // Retire of a frame parked while its copy reads
   c_retire_held :
   cover property (@(posedge clk) disable iff (rst) retire_held);
 
@@ -68,7 +68,7 @@ bind mr_reliability mr_reliability_cov u_reliability_cov (
     .retx_take(m_retx_valid && m_retx_ready),
     .fast_round(fast_valid && fast_ready),
     .fast_drop(retx_res_valid && !retx_res_send),
-    .retire_held(u_retire.walk_held && (u_retire.walk_state == u_retire.K_REQ)),
+    .retire_held(u_retire.park),
     .hw_down(hw_down_valid),
     .retry_done(m_done_valid && m_done_ready && (m_done_status == 8'h11)),
     .throttle(s_ack_valid && s_ack_ready && s_ack_throttle),
