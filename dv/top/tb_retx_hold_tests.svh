@@ -98,7 +98,7 @@ task automatic test_retx_build_hold();
 endtask
 
 // Report the longest build hold of node 0, its fullest retire queue and landing FIFO, and the
-// cycles its ACK step and RX port wait. The netlist has none of these signals, so the count of
+// cycles its ACK step and RX port wait and its slot walker serves the copy. The netlist has none of these signals, so the count of
 // RX waits is left at -1 there and the test fails.
 bit hold_land_stop;
 int hold_land_rx_waits;
@@ -112,6 +112,7 @@ task automatic watch_hold_land(string label);
   int ack_waits = 0;
   int rchk_waits = 0;
   int rx_waits = 0;
+  int copy_walk = 0;
   while (!hold_land_stop) begin
     @(posedge clk);
     if (g_node[0].u_dut.u_engine.g_lane[0].u_lane.u_reliability.u_retx.hold_valid_reg) hold_run++;
@@ -124,6 +125,9 @@ task automatic watch_hold_land(string label);
         !g_node[0].u_dut.u_engine.g_lane[0].u_lane.u_reliability.s_rchk_ready)
       rchk_waits++;
     if (g_node[0].rx_tvalid && !g_node[0].rx_tready) rx_waits++;
+    if (g_node[0].u_dut.u_engine.g_lane[0].u_lane.u_packer.u_queues.walk_active_reg &&
+        g_node[0].u_dut.u_engine.g_lane[0].u_lane.u_packer.u_queues.walk_retx_reg)
+      copy_walk++;
     if (int'(g_node[0].u_dut.u_engine.g_lane[0].u_lane.u_reliability.u_retire.ret_count) > ret_most)
       ret_most = int'(g_node[0].u_dut.u_engine.g_lane[0].u_lane.u_reliability.u_retire.ret_count);
     if (int'(g_node[0].u_dut.u_engine.g_lane[0].u_lane.u_reliability.u_ring.land_count) > land_most)
@@ -133,6 +137,7 @@ task automatic watch_hold_land(string label);
            $time, label, hold_most, ret_most, land_most);
   $display("[%0t] %s: %0d cycles an ACK waited for reliability, %0d a RESP check, %0d the RX port",
            $time, label, ack_waits, rchk_waits, rx_waits);
+  $display("[%0t] %s: the slot walker served the copy for %0d cycles", $time, label, copy_walk);
   hold_land_rx_waits = rx_waits;
 `else
   hold_land_rx_waits = -1;
@@ -140,10 +145,9 @@ task automatic watch_hold_land(string label);
 endtask
 
 // GET frames whose RESPs land while a copy of another frame is built. Only the requester's
-// read address handshakes are slowed, so the copy issues its PUT reads over several hundred
-// cycles while the landings write at full speed. The copy's own frame retires first, and the
-// landings of nodes 2 and up then fill the retire queue behind its held walk. Every GET must
-// still complete.
+// read address handshakes are slowed, so the copy walks its slots and issues its PUT reads over
+// several hundred cycles while the landings, and 48 KB of PUTs from node 2, arrive and write at
+// full speed. Every request must complete, and the requester's RX port must never wait.
 task automatic test_retx_hold_land();
   int peer = 1;
   int psn = net.open_psn;
