@@ -166,25 +166,25 @@ task automatic test_retx_hold_land();
   frame_rule held[$];
   if (!$value$plusargs("GETS=%d", gets)) gets = 24;
   if (!$value$plusargs("AR_READY_PCT=%d", ar_pct)) ar_pct = 5;
+  check(NODES >= 4, "the test has a requester, a PUT target and two GET targets");
 
   for (int n = 0; n < NODES; n++) mem_latency[n] = 40;
   bring_up(7, 10, 4096, 400);
   fill_all(65536);
   retx_setup(20000, 15);
   held.push_back(net.faults.add_rule(peer, 0, FT_ACK, SELECT_ANY, 1, -1, SELECT_HOLD));
-  for (int g = 2; g < NODES; g++)
+  for (int g = 2; g < 4; g++)
     held.push_back(net.faults.add_rule(g, 0, FT_RESP, SELECT_ANY, 1, -1, SELECT_HOLD));
 
   // Send one GET frame to each getter at a time, holding the RESPs
   for (int i = 0; i < gets; i++) begin
     wqe one[$];
-    for (int g = 2; g < NODES; g++)
+    for (int g = 2; g < 4; g++)
       one.push_back(make_get(0, g, 64, 64 * i, 8192 + 2048 * (g - 2) + 64 * i));
     post_all(0, one);
-    for (int g = 2; g < NODES; g++) wait_sent(0, g, psn + i + 1, 5000);
+    for (int g = 2; g < 4; g++) wait_sent(0, g, psn + i + 1, 5000);
   end
-  $display("[%0t] %s: %0d GET frames sent to each of nodes 2 to %0d", $time, label, gets,
-           NODES - 1);
+  $display("[%0t] %s: %0d GET frames sent to each of nodes 2 and 3", $time, label, gets);
 
   // Send the PUT frame whose copy is built, holding its ACKs
   for (int i = 0; i < records; i++) list.push_back(make_put(0, peer, length, 64 * i, 64 * i));
