@@ -676,6 +676,7 @@ module tb_self;
       memories[n] = new(n);
       mem_latency[n] = 115;
       mem_ready_pct[n] = 70;
+      mem_ar_ready_pct[n] = 100;
       mem_valid_pct[n] = 80;
       mac_tx_ready_pct[n] = 100;
       mac_rx_valid_pct[n] = 100;
