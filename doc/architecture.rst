@@ -1569,7 +1569,9 @@ ports. ``cnt_inc`` becomes ``cnt_add`` with two bits a counter (0 to 2 a
 cycle), the sum of both lanes' bits and the shared units' bits. WQE_ERRORS
 takes both decoder ways. A counter adds ``cnt_add`` in one 32-bit add and
 saturates at all ones. MEM_ERRORS adds the sum of both lanes'
-``cnt_mem_errors`` (0 to 4) and saturates once its top 30 bits are ones.
+``cnt_mem_errors`` (0 to 4) and takes all ones when the carry out of its
+add is set, because a test of its top bits alone would saturate up to two
+counts early.
 STATUS.IDLE needs both lanes idle.
 
 Each lane pulses ``hw_down_*`` on its own port. Both set a pending bit per
