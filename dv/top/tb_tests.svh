@@ -1233,6 +1233,7 @@ endtask
 `include "tb_retx_retired_tests.svh"
 `include "tb_retx_hold_tests.svh"
 `include "tb_retx_drop_tests.svh"
+`include "tb_retx_stress_tests.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1313,6 +1314,7 @@ task automatic run_test(string name);
       if (!found) run_retx_retired_test(name, found);
       if (!found) run_retx_hold_test(name, found);
       if (!found) run_retx_drop_test(name, found);
+      if (!found) run_retx_stress_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
