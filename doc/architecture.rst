@@ -328,9 +328,10 @@ sequence and REQ units. Records are laid out from unit 0 of the spare
 region and carry frame number 32, one past the frame table, which sends
 their header writes and payload reads to two spare banks. A marker closes
 the frame as for a new one. New records can be split around the records of
-a frame sent again, because each record names its frame. The unit pulses
-``retx_issued`` a cycle after the payload fetch reports the spare frame's
-marker issued, which ends the build hold in reliability.
+a frame sent again, because each record names its frame. The frame stream
+(``mr_tx_out``) pulses ``retx_fetched`` in the first cycle in which the spare
+frame has every record and every payload beat in the buffer, which ends the
+build hold in reliability.
 
 =====================  =========  ============================================
 Spare region           Value      Reason
@@ -392,7 +393,7 @@ PSN is below 255 and below the peer's credit window.
 * ``m_retx_*`` to the packer: send again the frame ``m_retx_psn`` of
   ``m_retx_peer``, whose slots are ``m_retx_count`` slots from
   ``m_retx_head_slot`` along the walk copy of the next-slot RAM.
-  ``retx_issued`` from the packer ends the build hold of the frame taken
+  ``retx_fetched`` from the packer ends the build hold of the frame taken
   last (see Retransmission).
 * ``hw_down_*``: a one-cycle request to put a peer DOWN at its retry limit.
   The register file makes the peer DOWN and answers with ``peer_down_*``.
@@ -504,9 +505,12 @@ the ring's landings, which have no ready and need room in it. The parked
 frame is walked first once the hold no longer names it. A head slot names
 one frame, because a slot is reused only after its WQE completes, and one
 copy is held at a time, so one parked frame is enough. The
-packer pulses ``retx_issued`` a cycle after the payload fetch has passed the
-marker of the spare frame. By then every WQE image of the copy has been read
-and every payload read has been issued, and the pulse clears the hold. A
+packer pulses ``retx_fetched`` once the spare frame is complete in the payload
+buffer. By then every WQE image of the copy has been read and every payload
+read has returned its data, and the pulse clears the hold. The pulse does not
+come when the payload fetch passes the last read on, because the memory
+port may still hold that read address while the bus is not ready, and a CQE
+write could then overtake it. A
 retirement of the frame is decided in the same decision stage, one cycle
 after the check at the earliest, and it reaches the retire walker in that
 cycle at the earliest, while the hold is visible from the cycle after the

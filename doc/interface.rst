@@ -655,8 +655,10 @@ the quantum to the deficit of every ready destination. A round that leaves
 them all at or below zero is followed by one that adds twice as much, up to
 64 bytes or the quantum if that is larger. A deficit therefore stays between
 −5,119 bytes and the larger of DRR_QUANTUM and 64. Over any interval in which
-two destinations stay ready, the bytes of their REQ frames, less 64 bytes a
-frame, differ by less than two frames of 5,184 bytes plus twice DRR_QUANTUM.
+two destinations stay ready and formation can serve both (neither waits for a
+later fence epoch or for response credit), the bytes of their REQ frames, less
+64 bytes a frame, differ by less than two frames of 5,184 bytes plus twice
+DRR_QUANTUM.
 
 A destination whose first queued request cannot join a frame yet, because it
 belongs to a later fence epoch or needs response credit that the destination
@@ -800,12 +802,12 @@ destination that stops answering goes DOWN up to PROBE cycles later than
 without probes. PROBE is 0 at reset, which turns probes off.
 
 A frame chosen to be sent again, by a timeout, a probe or a fast
-retransmission, is checked once more when the engine starts to build the
-copy. If the frame has retired or its RESP has been received by then, the
-copy is dropped. A dropped copy is not sent, is not counted in RETX_TIMEOUT
+retransmission, is checked when its descriptor is read, just before the
+engine starts to build the copy. If the frame has retired or its RESP has
+been received by then, the copy is dropped. A dropped copy is not sent, is not counted in RETX_TIMEOUT
 or RETX_SACK and does not raise the retry count. Once a copy is being built,
 the frame's WQEs complete only after the copy has read every one of them and
-issued every PUT payload read from LADDR. A copy therefore never carries the
+received the data of every PUT payload read from LADDR. A copy therefore never carries the
 records of other WQEs, and the engine never reads a buffer after its CQE has
 been written. A copy whose frame retires or is answered while the copy is
 built is still sent, unless the destination leaves UP first. Copies are

@@ -298,7 +298,7 @@ module mr_lane #(
   wire [         23:0] retx_psn;
   wire [   SLOT_W-1:0] retx_head_slot;
   wire [          6:0] retx_count;
-  wire                 retx_issued;
+  wire                 retx_fetched;
   wire                 sent_valid;
   wire [          7:0] sent_peer;
   wire [         23:0] sent_psn;
@@ -364,7 +364,7 @@ module mr_lane #(
       .s_retx_psn(retx_psn),
       .s_retx_head_slot(retx_head_slot),
       .s_retx_count(retx_count),
-      .retx_issued(retx_issued),
+      .retx_fetched(retx_fetched),
       .s_walk_valid(walk_req_valid),
       .s_walk_ready(walk_req_ready),
       .s_walk_slot(walk_req_slot),
@@ -864,7 +864,7 @@ module mr_lane #(
       .m_retx_psn(retx_psn),
       .m_retx_head_slot(retx_head_slot),
       .m_retx_count(retx_count),
-      .retx_issued(retx_issued),
+      .retx_fetched(retx_fetched),
       .s_sent_valid(sent_valid),
       .s_sent_peer(sent_peer),
       .s_sent_psn(sent_psn),

@@ -62,7 +62,7 @@ module mr_packer #(
     input  wire [      23:0] s_retx_psn,
     input  wire [SLOT_W-1:0] s_retx_head_slot,
     input  wire [       6:0] s_retx_count,
-    output wire              retx_issued,
+    output wire              retx_fetched,
 
     // Slot walks for reliability (second next-slot copy)
     input  wire              s_walk_valid,
@@ -401,9 +401,6 @@ module mr_packer #(
       .start_records(spare_start_records),
       .push_valid(spare_push_valid),
       .push_units(spare_push_units),
-      .issued_valid(issued_valid),
-      .issued_spare(issued_frame[FID_W-1]),
-      .retx_issued(retx_issued),
       .m_rwalk_valid(rwalk_req_valid),
       .m_rwalk_ready(rwalk_req_ready),
       .m_rwalk_slot(rwalk_req_slot),
@@ -580,6 +577,7 @@ module mr_packer #(
       .spare_push_valid(spare_push_valid),
       .spare_push_units(spare_push_units),
       .spare_free(spare_free),
+      .spare_fetched(retx_fetched),
       .fetch_wr_en(fetch_wr_en),
       .fetch_wr_row(fetch_wr_row),
       .fetch_wr_data(fetch_wr_data),

@@ -72,7 +72,7 @@ module mr_rel_retx #(
     output wire [       6:0] m_retx_count,
 
     // Build hold of the frame whose copy the packer has taken
-    input  wire              retx_issued,
+    input  wire              retx_fetched,
     output wire              hold_valid,
     output wire [SLOT_W-1:0] hold_slot,
 
@@ -370,7 +370,7 @@ module mr_rel_retx #(
   // Read a descriptor only while the packer can take its frame at once and
   // no copy is held. The read's decision is then the check that the rebuild
   // starts from, and any later retirement of the frame is held until the
-  // packer has issued the copy's reads.
+  // packer has fetched the copy.
   reg               take_ready_reg;
   reg               rd_busy_reg;
   reg               rd_probe_reg;
@@ -462,7 +462,7 @@ module mr_rel_retx #(
 
   // Build hold
   // Set with the decision that sends the frame and kept until the packer
-  // reports every WQE and payload read of the copy issued. The retire walk
+  // reports every WQE and payload beat of the copy fetched. The retire walk
   // of a frame with this head slot waits meanwhile, so its WQEs cannot
   // complete under the rebuild.
   reg [SLOT_W-1:0] hold_slot_reg;
@@ -470,7 +470,7 @@ module mr_rel_retx #(
   always @(posedge clk) begin
     if (rst) hold_valid_reg <= 1'b0;
     else if (res_take) hold_valid_reg <= 1'b1;
-    else if (retx_issued) hold_valid_reg <= 1'b0;
+    else if (retx_fetched) hold_valid_reg <= 1'b0;
   end
 
   always @(posedge clk) begin

@@ -44,8 +44,8 @@ module mr_reliability #(
     output wire [      23:0] m_retx_psn,
     output wire [SLOT_W-1:0] m_retx_head_slot,
     output wire [       6:0] m_retx_count,
-    // The packer has issued every WQE and payload read of the copy it took
-    input  wire              retx_issued,
+    // The packer has fetched every WQE and payload beat of the copy it took
+    input  wire              retx_fetched,
 
     // REQ frames whose first beat the MAC has taken
     input wire        s_sent_valid,
@@ -443,7 +443,7 @@ module mr_reliability #(
       .m_retx_psn(m_retx_psn),
       .m_retx_head_slot(m_retx_head_slot),
       .m_retx_count(m_retx_count),
-      .retx_issued(retx_issued),
+      .retx_fetched(retx_fetched),
       .hold_valid(hold_valid),
       .hold_slot(hold_slot),
       .hw_down_valid(hw_down_valid),

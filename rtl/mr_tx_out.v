@@ -40,6 +40,7 @@ module mr_tx_out #(
     input  wire              spare_push_valid,
     input  wire [       8:0] spare_push_units,
     output wire              spare_free,
+    output wire              spare_fetched,
 
     // Buffer writes: fetch has the bank, build writes only to a free bank
     input wire [            1:0] fetch_wr_en,
@@ -328,6 +329,19 @@ module mr_tx_out #(
   end
 
   assign spare_free = !spare_live_reg;
+
+  // Report once a spare frame has its every record and payload beat in the
+  // buffer. Reliability holds the frame's retire until then, because a read
+  // address taken by the memory port may still wait for the bus, and the
+  // buffers must not be read after the WQEs complete.
+  reg spare_reported_reg;
+
+  always @(posedge clk) begin
+    if (rst || spare_start_valid) spare_reported_reg <= 1'b0;
+    else if (spare_ready) spare_reported_reg <= 1'b1;
+  end
+
+  assign spare_fetched = spare_ready && !spare_reported_reg;
 
   genvar g;
   generate

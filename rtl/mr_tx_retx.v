@@ -26,11 +26,6 @@ module mr_tx_retx #(
     output wire              push_valid,
     output wire [       8:0] push_units,
 
-    // Reads of the spare frame
-    input  wire issued_valid,
-    input  wire issued_spare,
-    output wire retx_issued,
-
     // Walk of the frame's slots
     output wire              m_rwalk_valid,
     input  wire              m_rwalk_ready,
@@ -145,13 +140,5 @@ module mr_tx_retx #(
   assign push_valid = mark;
   assign push_units = sofar_reg;
   assign busy = (state_reg != S_IDLE) || rec_valid_reg;
-
-  // Report the spare frame's reads issued, which ends the build hold
-  reg issued_reg;
-  always @(posedge clk) begin
-    if (rst) issued_reg <= 1'b0;
-    else issued_reg <= issued_valid && issued_spare;
-  end
-  assign retx_issued = issued_reg;
 
 endmodule

@@ -90,7 +90,7 @@ module mr_packer_chk #(
     input logic [SLOT_W-1:0] s_retx_head_slot,
     input logic [       6:0] s_retx_count,
     input logic              m_frame_retx,
-    input logic              retx_issued,
+    input logic              retx_fetched,
     input logic              retx_walking,
     input logic              spare_free,
     input logic              spare_live,
@@ -191,10 +191,10 @@ module mr_packer_chk #(
   assert property (s_retx_valid && s_retx_ready |-> spare_free && s_retx_count != 7'd0)
   else $error("packer: retransmit request taken while the spare region is in use");
 
-  // The reads of a frame sent again are reported once, while its spare frame
-  // is still in the region and after every WQE image of it has been read
-  a_retx_issued_live :
-  assert property (retx_issued |-> spare_live && !retx_walking)
+  // The fetch of a frame sent again is reported while its spare frame is
+  // still in the region and its slot walk is over
+  a_retx_fetched_live :
+  assert property (retx_fetched |-> spare_live && !retx_walking)
   else $error("packer: reads reported with no frame being built again");
 
   // The spare region holds only the frame sent again, and new frames never
@@ -307,7 +307,7 @@ bind mr_packer mr_packer_chk #(
     .s_retx_head_slot(s_retx_head_slot),
     .s_retx_count(s_retx_count),
     .m_frame_retx(m_frame_retx),
-    .retx_issued(retx_issued),
+    .retx_fetched(retx_fetched),
     .retx_walking(u_retx.busy),
     .spare_free(u_out.spare_free),
     .spare_live(u_out.spare_live_reg),

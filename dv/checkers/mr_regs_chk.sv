@@ -147,8 +147,8 @@ module mr_reg_counters_chk #(
   int settled = 0;
   always @(posedge clk) settled <= rst ? 0 : (settled < 3 ? settled + 1 : settled);
 
-  // Counters add their increment, MEM_ERRORS its count of 0 to 2, saturate at
-  // all ones, and only a write clears them
+  // Counters add their increment, MEM_ERRORS its count of 0 to 2, and
+  // saturate at all ones, or they read zero after a clear
   generate
     for (genvar c = 0; c < NUM_EVENT; c++) begin : g_counter
       logic [ 1:0] add;
@@ -175,7 +175,7 @@ module mr_reg_counters_chk #(
   assert property (@(posedge clk) disable iff (rst) cnt_mem_errors != 2'd3 &&
       !cnt_inc[MR_CNT_MEM_ERRORS]);
 
-  // Byte counters add their bytes modulo 2^64, and only a write clears them
+  // Byte counters add their bytes modulo 2^64, or read zero after a clear
   generate
     for (genvar k = 0; k < NUM_BYTE; k++) begin : g_bytes
       logic [63:0] total;

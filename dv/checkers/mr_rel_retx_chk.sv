@@ -25,7 +25,7 @@ module mr_rel_retx_chk #(
     input logic res_valid,
     input logic res_take,
     input logic [SLOT_W-1:0] res_head,
-    input logic retx_issued,
+    input logic retx_fetched,
     input logic hold_valid,
     input logic [SLOT_W-1:0] hold_slot,
     input logic hw_down_valid,
@@ -70,7 +70,7 @@ module mr_rel_retx_chk #(
   assert property (@(posedge clk) disable iff (rst || $sampled(rst)) res_valid |-> rd_busy_reg);
 
   // The decision that sends a frame holds it at once, and the hold lasts
-  // until the packer has issued every read of the copy
+  // until the packer has fetched the copy
   a_take_holds :
   assert property (@(posedge clk) disable iff (rst || $sampled(rst))
       res_take |=> hold_valid && m_retx_valid && hold_slot == $past(
@@ -81,12 +81,12 @@ module mr_rel_retx_chk #(
       m_retx_valid |-> hold_valid && m_retx_head_slot == hold_slot);
   a_hold_kept :
   assert property (@(posedge clk) disable iff (rst || $sampled(rst))
-      hold_valid && !retx_issued |=> hold_valid && $stable(
+      hold_valid && !retx_fetched |=> hold_valid && $stable(
       hold_slot
   ));
-  a_issued_after_take :
+  a_fetched_after_take :
   assert property (@(posedge clk) disable iff (rst || $sampled(rst))
-      retx_issued |-> hold_valid && !m_retx_valid);
+      retx_fetched |-> hold_valid && !m_retx_valid);
 
   a_retx_peer :
   assert property (@(posedge clk) disable iff (rst || $sampled(rst))
@@ -138,7 +138,7 @@ bind mr_rel_retx mr_rel_retx_chk #(
     .res_valid(res_valid),
     .res_take(res_take),
     .res_head(res_head),
-    .retx_issued(retx_issued),
+    .retx_fetched(retx_fetched),
     .hold_valid(hold_valid),
     .hold_slot(hold_slot),
     .hw_down_valid(hw_down_valid),

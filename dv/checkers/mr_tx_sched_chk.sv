@@ -13,7 +13,8 @@ module mr_tx_sched_chk #(
     input logic abort_valid,
     input logic abort_room,
     input logic [PEER_W-1:0] abort_peer,
-    input logic signed [DEF_W-1:0] deficit_reg[NUM_PEERS]
+    input logic signed [DEF_W-1:0] deficit_reg[NUM_PEERS],
+    input logic [NUM_PEERS-1:0] blocked_reg
 );
 
   // Largest deficit since reset: the larger of 64 bytes and every quantum set since, 0 as 1
@@ -50,6 +51,13 @@ module mr_tx_sched_chk #(
   else $error("sched: peer %0d blocked with deficit %0d, now %0d", $sampled(blocked_peer),
               $sampled(blocked_deficit), $sampled(deficit_reg[blocked_peer]));
 
+  // A blocked destination stays in credit, because rounds leave it out
+  for (genvar p = 0; p < NUM_PEERS; p++) begin : g_blocked_credit
+    a_blocked_credit :
+    assert property (@(posedge clk) disable iff (rst) blocked_reg[p] |-> deficit_reg[p] > 0)
+    else $error("sched: peer %0d blocked with deficit %0d", p, $sampled(deficit_reg[p]));
+  end
+
 endmodule
 
 bind mr_tx_sched mr_tx_sched_chk #(
@@ -66,5 +74,6 @@ bind mr_tx_sched mr_tx_sched_chk #(
     .abort_valid(abort_valid),
     .abort_room(abort_room),
     .abort_peer(abort_peer),
-    .deficit_reg(deficit_reg)
+    .deficit_reg(deficit_reg),
+    .blocked_reg(blocked_reg)
 );

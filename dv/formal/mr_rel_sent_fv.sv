@@ -33,7 +33,7 @@ module mr_rel_sent_fv (
     input wire        s_walk_valid,
     input wire [ 3:0] s_walk_slot,
     input wire        m_done_ready,
-    input wire        retx_issued,
+    input wire        retx_fetched,
     input wire        pick
 );
   `include "mr_defs.vh"
@@ -118,7 +118,7 @@ module mr_rel_sent_fv (
       .m_retx_psn(m_retx_psn),
       .m_retx_head_slot(m_retx_head_slot),
       .m_retx_count(m_retx_count),
-      .retx_issued(retx_issued),
+      .retx_fetched(retx_fetched),
       .s_sent_valid(s_sent_valid),
       .s_sent_peer(s_sent_peer),
       .s_sent_psn(s_sent_psn),
@@ -236,7 +236,7 @@ module mr_rel_sent_fv (
       end
       if (s_sent_valid && s_sent_retx) assume (offset(s_sent_psn) < {16'd0, sent[sent_peer]});
       // The packer reports a copy's reads only after it has taken the copy
-      if (retx_issued) assume (dut.hold_valid && !m_retx_valid);
+      if (retx_fetched) assume (dut.hold_valid && !m_retx_valid);
     end
   end
 

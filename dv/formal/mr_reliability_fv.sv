@@ -30,7 +30,7 @@ module mr_reliability_fv (
     input wire        s_sent_valid,
     input wire [ 7:0] s_sent_peer,
     input wire [23:0] s_sent_psn,
-    input wire        retx_issued,
+    input wire        retx_fetched,
     input wire        pick
 );
 
@@ -108,7 +108,7 @@ module mr_reliability_fv (
       .m_retx_psn(),
       .m_retx_head_slot(),
       .m_retx_count(),
-      .retx_issued(retx_issued),
+      .retx_fetched(retx_fetched),
       .s_sent_valid(s_sent_valid),
       .s_sent_peer(s_sent_peer),
       .s_sent_psn(s_sent_psn),
@@ -181,7 +181,7 @@ module mr_reliability_fv (
       if (s_frm_valid && !s_frm_flush) assume (rel_window_open[frm_peer]);
       if (s_frm_valid && peer_open_valid) assume (peer_open_index[0] != frm_peer);
       // The packer reports a copy's reads only after it has taken the copy
-      if (retx_issued) assume (dut.hold_valid && !m_retx_valid);
+      if (retx_fetched) assume (dut.hold_valid && !m_retx_valid);
     end
   end
 

@@ -20,6 +20,7 @@ task automatic test_retx_build_hold();
   int copy_reads = 0;
   int cqes;
   int timeouts = 0;
+  int ar_pct;
   wqe list[$];
   frame_rule held;
   frame copies[$];
@@ -30,8 +31,11 @@ task automatic test_retx_build_hold();
   fill_all(16384);
   retx_setup(1500, 15);
 
-  // Spread the copy's payload reads over about 200 cycles
-  mem_ready_pct[0] = 25;
+  // Spread the copy's payload reads over about 200 cycles, or hold only its
+  // read addresses with +AR_READY_PCT, so that the memory port keeps one
+  // waiting for the bus after the payload fetch has passed it on
+  if ($value$plusargs("AR_READY_PCT=%d", ar_pct)) mem_ar_ready_pct[0] = ar_pct;
+  else mem_ready_pct[0] = 25;
 
   // Post the PUTs, holding every ACK from the peer
   held = net.faults.add_rule(peer, 0, FT_ACK, SELECT_ANY, 1, -1, SELECT_HOLD);
@@ -75,6 +79,7 @@ task automatic test_retx_build_hold();
   first_cqe = net.cycle;
   hosts[0].wait_done(20000, label);
   mem_ready_pct[0] = 100;
+  mem_ar_ready_pct[0] = 100;
   finish_episode(label, 40000);
 
   // Every payload read of the copy comes before the first CQE

@@ -92,18 +92,18 @@ module tb_rel_sent_sva;
   logic                 cnt_retx_timeout;
   logic                 cnt_retx_sack;
 
-  // The packer reports the reads of a taken frame issued some cycles later
-  logic                 retx_issued = 1'b0;
+  // The packer reports a taken frame fetched some cycles later
+  logic                 retx_fetched = 1'b0;
   int                   retx_build = 0;
   always @(posedge clk) begin
-    retx_issued <= 1'b0;
+    retx_fetched <= 1'b0;
     if (rst) begin
       retx_build <= 0;
     end else if (m_retx_valid && m_retx_ready) begin
       retx_build <= $urandom_range(1, 24);
     end else if (retx_build == 1) begin
       retx_build  <= 0;
-      retx_issued <= 1'b1;
+      retx_fetched <= 1'b1;
     end else if (retx_build > 1) begin
       retx_build <= retx_build - 1;
     end

@@ -112,7 +112,7 @@ module tb_packer;
   logic [SLOT_W-1:0] s_retx_head_slot = '0;
   logic [6:0] s_retx_count = '0;
   wire m_frame_retx;
-  wire retx_issued;
+  wire retx_fetched;
   wire [NUM_PEERS-1:0] peer_tx_busy;
   wire packer_idle;
 
@@ -168,7 +168,7 @@ module tb_packer;
       .s_retx_psn(s_retx_psn),
       .s_retx_head_slot(s_retx_head_slot),
       .s_retx_count(s_retx_count),
-      .retx_issued(retx_issued),
+      .retx_fetched(retx_fetched),
       .s_walk_valid(s_walk_valid),
       .s_walk_ready(s_walk_ready),
       .s_walk_slot(s_walk_slot),
@@ -782,10 +782,13 @@ module tb_packer;
     end
   end
 
-  // The reads of a frame sent again end with one retx_issued report: every
-  // image of its slots is read before it, and neither an image nor a
-  // payload read of the frame follows it until the frame is offered
-  int retx_issued_seen = 0;
+  // The reads of a frame sent again end with one retx_fetched report: every
+  // image of its slots is read and every payload burst of it has returned its
+  // last beat before it, and neither an image nor a payload read of the frame
+  // follows it until the frame is offered
+  int retx_fetched_seen = 0;
+  int build_reads_open = 0;
+  bit build_tag[RD_TAGS];
   int build_idx = -1;
   bit build_closed = 0;
   int build_images = 0;
@@ -816,12 +819,22 @@ module tb_packer;
       if (build_idx >= 0 && build_closed && m_rd_arvalid && m_rd_arready)
         check(!addr_in_frame(build_idx, m_rd_araddr), $sformatf(
               "payload read at %h after the reads were reported", m_rd_araddr));
-      if (retx_issued) begin
-        retx_issued_seen++;
-        check(retx_issued_seen <= retx_asked, "reads reported for no frame taken");
+      if (m_rd_arvalid && m_rd_arready) begin
+        build_tag[m_rd_arid] = build_idx >= 0 && addr_in_frame(build_idx, m_rd_araddr);
+        if (build_tag[m_rd_arid]) build_reads_open++;
+      end
+      if (m_rd_rvalid && m_rd_rready && m_rd_rlast && build_tag[m_rd_rid]) begin
+        build_tag[m_rd_rid] = 0;
+        build_reads_open--;
+      end
+      if (retx_fetched) begin
+        retx_fetched_seen++;
+        check(retx_fetched_seen <= retx_asked, "reads reported for no frame taken");
         if (build_idx >= 0)
           check(build_images == frames[build_idx].count, $sformatf(
                 "reads reported after %0d of %0d images", build_images, frames[build_idx].count));
+        check(build_reads_open == 0, $sformatf(
+              "reads reported with %0d payload bursts of the copy not returned", build_reads_open));
         build_closed = 1;
       end
       if (m_frame_valid && m_frame_ready && m_frame_retx) build_idx = -1;
@@ -829,6 +842,8 @@ module tb_packer;
         build_idx = retx_next;
         build_closed = 0;
         build_images = 0;
+        build_reads_open = 0;
+        foreach (build_tag[t]) build_tag[t] = 0;
       end
     end
   end
@@ -1184,8 +1199,8 @@ module tb_packer;
             "%0d frames asked to be sent again, %0d sent, %0d dropped", retx_asked, retx_sent,
             retx_dropped));
       check(retx_queue.size() == 0 && !s_retx_valid, "requests to send again left over");
-      check(retx_issued_seen == retx_asked, $sformatf(
-            "reads reported for %0d of %0d frames taken", retx_issued_seen, retx_asked));
+      check(retx_fetched_seen == retx_asked, $sformatf(
+            "reads reported for %0d of %0d frames taken", retx_fetched_seen, retx_asked));
       check(retx_dropped > 0, "no frame to send again was dropped at a peer down");
       if (!small_mode) check(retx_past_held > 0, "no frame was sent again past a held frame");
     end

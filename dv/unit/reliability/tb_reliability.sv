@@ -90,7 +90,7 @@ module tb_reliability;
   logic [23:0] m_retx_psn;
   logic [SLOT_W-1:0] m_retx_head_slot;
   logic [6:0] m_retx_count;
-  logic retx_issued = 0;
+  logic retx_fetched = 0;
   logic cnt_retx_timeout;
   logic cnt_retx_sack;
   logic s_ack_throttle = 0;
@@ -138,7 +138,7 @@ module tb_reliability;
       .m_retx_psn(m_retx_psn),
       .m_retx_head_slot(m_retx_head_slot),
       .m_retx_count(m_retx_count),
-      .retx_issued(retx_issued),
+      .retx_fetched(retx_fetched),
       .s_sent_valid(s_sent_valid),
       .s_sent_peer(s_sent_peer),
       .s_sent_psn(s_sent_psn),
@@ -331,8 +331,8 @@ module tb_reliability;
     retx_accept <= ($urandom_range(0, 3) != 0);
   end
 
-  // Packer model: a taken frame is built until its reads are reported
-  // issued, after a random time or the one a test sets. retx_block keeps the
+  // Packer model: a taken frame is built until it is reported fetched,
+  // after a random time or the one a test sets. retx_block keeps the
   // packer from taking frames.
   bit retx_block = 0;
   int build_cycles = 0;
@@ -342,7 +342,7 @@ module tb_reliability;
   int retx_by_timeout = 0;
   int retx_by_sack = 0;
   always @(posedge clk) begin
-    retx_issued <= 0;
+    retx_fetched <= 0;
     if (rst) begin
       build_left <= 0;
     end else if (m_retx_valid && m_retx_ready) begin
@@ -350,7 +350,7 @@ module tb_reliability;
       build_head  <= m_retx_head_slot;
       build_count <= m_retx_count;
     end else if (build_left == 1) begin
-      retx_issued <= 1;
+      retx_fetched <= 1;
       build_left  <= 0;
     end else if (build_left > 1) begin
       build_left <= build_left - 1;
@@ -358,9 +358,9 @@ module tb_reliability;
     if (!rst && cnt_retx_timeout) retx_by_timeout++;
     if (!rst && cnt_retx_sack) retx_by_sack++;
   end
-  assign m_retx_ready = retx_accept && !retx_block && (build_left == 0) && !retx_issued;
+  assign m_retx_ready = retx_accept && !retx_block && (build_left == 0) && !retx_fetched;
 
-  // No slot of a frame under rebuild completes before its reads are issued
+  // No slot of a frame under rebuild completes before its copy is fetched
   function automatic bit in_build(input int slot);
     return build_left != 0 && ((slot - build_head + NUM_SLOTS) % NUM_SLOTS) < build_count;
   endfunction
@@ -1144,7 +1144,7 @@ module tb_reliability;
                                               count));
   endtask
 
-  // Wait until the packer model has issued the reads of its frame
+  // Wait until the packer model has fetched its frame
   task automatic wait_build();
     while (build_left != 0 || m_retx_valid) @(posedge clk);
   endtask
@@ -1152,7 +1152,7 @@ module tb_reliability;
   // A copy is checked when the packer takes it: a frame that retires or is
   // answered while its timeout waits for the packer is not sent again, and
   // a frame that retires or goes down while its copy is built completes
-  // only after the copy's reads have been issued
+  // only after the copy has been fetched
   task automatic stale_test();
     int p = 2;
     int rto = 300;
@@ -1278,7 +1278,7 @@ module tb_reliability;
   // RESP landings while a copy holds the retire walks. The copy of one frame is built for
   // +hold_land=<cycles> (150 by default). Its frame retires first, a cumulative ACK then
   // fills the retire queue behind it, and the RESPs of 20 answered GET frames land. Every
-  // landing must still retire its frame once the copy's reads are issued.
+  // landing must still retire its frame once the copy is fetched.
   task automatic hold_land_test();
     int p = 2;
     int q = 1;
