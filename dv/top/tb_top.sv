@@ -269,6 +269,7 @@ module tb_top;
   end
 
   `include "tb_tests.svh"
+  `include "tb_mem_error_check.svh"
 
   task automatic report_state();
     for (int n = 0; n < NODES; n++) begin
@@ -377,6 +378,7 @@ module tb_top;
       check(quiet_cycles >= REST_CYCLES, $sformatf(
             "bench at rest at the end of the test (quiet for %0d cycles)", quiet_cycles));
     end
+    check_mem_errors_at_end();
     for (int n = 0; n < NODES; n++)
       check(peer_sessions.reset_access_open[n] == 0, $sformatf(
             "node %0d register access held across reset completed", n));
