@@ -412,6 +412,10 @@ package mr_tb_pkg;
     longint unsigned t_post;
     longint unsigned t_cqe;
 
+    // Cycle the CQE reached memory, and the last read of the first LADDR line before it
+    longint unsigned t_landed;
+    longint unsigned payload_read;
+
     // Memory change count at posting, and the lines the engine may read until the CQE
     longint unsigned posted_mark;
     longint unsigned buffer_lines[$];
@@ -869,6 +873,8 @@ package mr_tb_pkg;
     int retx_frames[MAX_NODES];
     int retx_counted[MAX_NODES];
     int retx_pair[MAX_NODES][NUM_PEERS];
+    int copies_compared;
+    int late_copies;
     bit retx_same_payload;
     bit lenient[MAX_NODES][NUM_PEERS];
 
@@ -913,6 +919,7 @@ package mr_tb_pkg;
     int line_users[MAX_NODES][longint unsigned];
     wqe released_by[MAX_NODES][longint unsigned];
     longint unsigned released_at[MAX_NODES][longint unsigned];
+    longint unsigned last_read[MAX_NODES][longint unsigned];
     longint unsigned reads_checked;
     int owned_reads;
 
@@ -1296,6 +1303,11 @@ package mr_tb_pkg;
       int epoch = -1;
       string tag = $sformatf("node %0d REQ psn %0d to node %0d", node, psn, dst);
       int behind = psn_diff(next_psn[node][dst], psn);
+      // A REQ of another epoch opens a new history for the pair
+      if (req_by_psn[node][dst].exists(psn) && req_by_psn[node][dst][psn].b[46] != f.b[46]) begin
+        req_by_psn[node][dst].delete();
+        sent_by_psn[node][dst].delete();
+      end
       if (behind >= 1 && behind <= 256 && req_by_psn[node][dst].exists(psn)) begin
         request_sent_again(node, dst, f, psn);
         return;
@@ -1405,14 +1417,16 @@ package mr_tb_pkg;
             tag, ": at most 256 frames from the oldest unretired"});
     endfunction
 
-    // A frame sent again keeps its PSN, its records and its payload
+    // A frame sent again keeps its PSN, its records and its payload. The THROTTLE flag, ACK PSN
+    // and SACK bitmap are left out, because every frame carries the sender's receive window and
+    // RX buffer state as they are when it is built.
     function void request_sent_again(int node, int dst, frame f, int psn);
       frame first = req_by_psn[node][dst][psn];
       sent_frame s = sent_by_psn[node][dst].exists(psn) ? sent_by_psn[node][dst][psn] : null;
       bit known = s != null && s.records.size() == first.b[62];
+      int length = f.b.size() < first.b.size() ? f.b.size() : first.b.size();
       int offset = 64;
       int differs = -1;
-      bit same = (f.b.size() == first.b.size() && f.b[62] == first.b[62]);
       string tag = $sformatf("node %0d REQ psn %0d to node %0d sent again", node, psn, dst);
       retx_frames[node]++;
       retx_pair[node][dst]++;
@@ -1424,22 +1438,98 @@ package mr_tb_pkg;
               "%s at cycle %0d, first sent at cycle %0d, with no frame lost and no short RTO",
               tag, f.t_first, first.t_first));
       end
-      for (int r = 0; r < first.b[62] && same && offset + 16 <= f.b.size(); r++) begin
+
+      // Compare the transport header, then each record and its data
+      for (int i = 42; i < 64 && differs < 0; i++)
+      if (((f.b[i] ^ first.b[i]) & copy_mask(i)) != 0) differs = i;
+      for (int r = 0; r < first.b[62] && differs < 0 && offset + 16 <= length; r++) begin
         int op = first.b[offset] >> 4;
         int rlen = (first.field(offset, 2) & 12'hFFF) + 1;
         int bytes = op == OP_PUT ? round16(rlen) : ((op == OP_FADD || op == OP_CAS) ? 16 : 0);
         wqe w = known ? s.records[r] : null;
-        for (int i = 0; i < 16 + bytes && offset + i < f.b.size(); i++)
-        if (f.b[offset+i] != first.b[offset+i] && !payload_may_change(node, w, op, i - 16)) begin
-          same = 0;
-          differs = r;
-        end
+        for (int i = 0; i < 16 + bytes && differs < 0 && offset + i < length; i++)
+        if (f.b[offset+i] != first.b[offset+i] && !payload_may_change(node, w, op, i - 16))
+          differs = offset + i;
         offset += 16 + bytes;
       end
-      check(same, $sformatf(
-            "%s at cycle %0d: records, operands and payload as first sent at cycle %0d (%0d and %0d bytes, %0d and %0d records%s)",
-            tag, f.t_first, first.t_first, f.b.size(), first.b.size(), f.b[62], first.b[62],
-            differs >= 0 ? $sformatf(", record %0d differs", differs) : ""));
+      if (differs < 0 && f.b.size() != first.b.size()) differs = length;
+      copies_compared++;
+      check(differs < 0, $sformatf(
+            "%s at cycle %0d differs from the first sending at cycle %0d: %s",
+            tag,
+            f.t_first,
+            first.t_first,
+            copy_difference(
+                first, f, differs
+            )
+            ));
+
+      // A copy that leaves after the CQE of a PUT from LADDR was written must have issued the
+      // payload read before that CQE. GET, atomic and inline records leave no read to check.
+      if (known && s.records.size() > 0 && s.records[0].t_landed != 0 &&
+          s.records[0].t_landed < f.t_first)
+        late_copies++;
+      if (known)
+        foreach (s.records[r]) begin
+          wqe w = s.records[r];
+          if (w.t_landed == 0 || w.t_landed >= f.t_first) continue;
+          if (w.opcode != OP_PUT || w.inline_data) continue;
+          check(w.payload_read > first.t_first, $sformatf(
+                "%s at cycle %0d, after the CQE of record %0d was written at cycle %0d, with no read of its LADDR since the first sending at cycle %0d (%s)",
+                tag,
+                f.t_first,
+                r,
+                w.t_landed,
+                first.t_first,
+                w.describe()
+                ));
+        end
+    endfunction
+
+    // Header bits that a copy keeps: all but THROTTLE, the ACK PSN and the SACK bitmap
+    function bit [7:0] copy_mask(int offset);
+      if (offset == 43) return 8'hFE;
+      return (offset >= 51 && offset <= 61) ? 8'h00 : 8'hFF;
+    endfunction
+
+    // Name the first byte in which a copy differs, with both values
+    function string copy_difference(frame first, frame f, int offset);
+      string field;
+      int start = 64;
+      if (offset < 0) return "none";
+      if (offset >= f.b.size() || offset >= first.b.size())
+        return $sformatf("frame of %0d bytes, first sent with %0d", f.b.size(), first.b.size());
+      case (offset)
+        42: field = "version and type";
+        43: field = "flags";
+        44: field = "source node";
+        45: field = "destination node";
+        46: field = "epoch";
+        47: field = "NAK code";
+        48, 49, 50: field = "PSN";
+        62: field = "record count";
+        63: field = "NAK record index";
+        default: field = "";
+      endcase
+      for (int r = 0; field == "" && r < first.b[62]; r++) begin
+        int op = first.b[start] >> 4;
+        int rlen = (first.field(start, 2) & 12'hFFF) + 1;
+        int bytes = op == OP_PUT ? round16(rlen) : ((op == OP_FADD || op == OP_CAS) ? 16 : 0);
+        int k = offset - start;
+        if (k < 16 + bytes) begin
+          if (k < 2) field = "opcode and length";
+          else if (k < 4) field = "RKEY";
+          else if (k < 6) field = "slot";
+          else if (k < 8) field = "atomic sequence";
+          else if (k < 16) field = "RADDR";
+          else field = $sformatf("%s byte %0d", op == OP_PUT ? "payload" : "operand", k - 16);
+          field = $sformatf("record %0d %s", r, field);
+        end
+        start += 16 + bytes;
+      end
+      return $sformatf(
+          "byte %0d (%s) is %h, first sent as %h", offset, field, f.b[offset], first.b[offset]
+      );
     endfunction
 
     // A PUT sent again reads its payload again from LADDR, so a byte may differ from the first
@@ -1600,6 +1690,7 @@ package mr_tb_pkg;
       line_users[node].delete();
       released_by[node].delete();
       released_at[node].delete();
+      last_read[node].delete();
     endfunction
 
     function void wqe_posted(int node, wqe w);
@@ -1616,6 +1707,9 @@ package mr_tb_pkg;
       wqe w;
       if (ring_order[node].size() == 0) return;
       w = ring_order[node].pop_front();
+      w.t_landed = cycle;
+      if (w.buffer_lines.size() > w.occupied && last_read[node].exists(w.buffer_lines[w.occupied]))
+        w.payload_read = last_read[node][w.buffer_lines[w.occupied]];
       foreach (w.buffer_lines[i]) begin
         longint unsigned line = w.buffer_lines[i];
         if (line_users[node].exists(line) && line_users[node][line] > 0) line_users[node][line]--;
@@ -1639,6 +1733,7 @@ package mr_tb_pkg;
     // peer may read it.
     function void on_read(int node, longint unsigned addr, int beats);
       reads_checked++;
+      for (int i = 0; i < beats; i++) last_read[node][(addr>>6)+i] = cycle;
       for (int i = 0; i < beats; i++) begin
         longint unsigned line = (addr >> 6) + i;
         if (!released_at[node].exists(line)) continue;

@@ -563,6 +563,27 @@ module tb_self;
     expect_failures = 0;
     check(failures_provoked == 1 && net.lossless_resends == 1, $sformatf(
           "a REQ sent twice with nothing lost is flagged (%0d)", failures_provoked));
+
+    // Copies with new ACK fields pass, and one with another RADDR fails
+    begin
+      frame acked = sent[6].copy();
+      frame moved = sent[7].copy();
+      acked.b[43] = 1;
+      acked.b[53] = 8'h07;
+      acked.b[61] = 8'h01;
+      moved.b[79] ^= 8'h40;
+      expect_failures   = 1;
+      failures_provoked = 0;
+      send_frame(acked);
+      send_frame(moved);
+      repeat (2) @(posedge clk);
+      expect_failures = 0;
+      check(failures_provoked == 3 && net.copies_compared == 3, $sformatf(
+            "a copy is compared without its ACK fields (%0d failures, %0d copies)",
+            failures_provoked,
+            net.copies_compared
+            ));
+    end
     repeat (200) @(posedge clk);
 
     // Duplicate option

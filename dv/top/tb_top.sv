@@ -388,6 +388,8 @@ module tb_top;
              $time, net.reads_checked, net.owned_reads);
     check(net.owned_reads == 0, $sformatf(
           "no read of a ring block or LADDR buffer after its CQE (%0d)", net.owned_reads));
+    $display("[%0t] %0d REQ copies compared with their first sending, %0d sent after a CQE",
+             $time, net.copies_compared, net.late_copies);
     $display("[%0t] %0d checks, %0d failed, %0d fence violations", $time, checks_run, errors_seen,
              net.fence_violations);
     $display("[%0t] ACK state of %0d frames checked against delivered PSNs, %0d with SACK bits",
