@@ -1330,6 +1330,34 @@ module tb_reliability;
     compare_all("landings under a copy");
     check(m_base[g] == m_next[g], $sformatf("GET peer base %06x reaches next %06x", m_base[g],
                                             m_next[g]));
+
+    // Retire three frames of the second peer so that their retires reach the walker
+    // from 0 to 40 cycles before the copy's reads are reported issued. At one of these
+    // offsets the parked frame is unparked in the cycle of a direct retire or while
+    // the retire queue holds entries, and neither retire may be lost.
+    $display("tb_reliability: retires around the end of a build hold");
+    release_slots();
+    cfg_rto = 24'd300;
+    build_cycles = 100;
+    for (int d = 0; d <= 40; d++) begin
+      clear_logs();
+      f0 = m_next[p];
+      send_frame(p, 1, 0, 0);
+      wait_retx(1, 300 + RTO_SLACK + 64);
+      issue_ack(p, f0 + 1, 64'd0);
+      for (int k = 0; k < 3; k++) send_frame(q, 1, 0, 0);
+      check(build_left > d, $sformatf("offset %0d: frames sent while the copy is built", d));
+      while (build_left > d) @(posedge clk);
+      issue_ack(q, m_next[q], 64'd0);
+      wait_build();
+      settle();
+      catch_up(p);
+      catch_up(q);
+      compare_all($sformatf("retires %0d cycles before the hold ends", d));
+      release_slots();
+    end
+    build_cycles = 0;
+    cfg_rto = 24'd60000;
     retx_strict = 0;
   endtask
 
