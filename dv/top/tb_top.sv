@@ -269,6 +269,7 @@ module tb_top;
   end
 
   `include "tb_tests.svh"
+  `include "tb_mem_error_check.svh"
 
   task automatic report_state();
     for (int n = 0; n < NODES; n++) begin
@@ -377,6 +378,7 @@ module tb_top;
       check(quiet_cycles >= REST_CYCLES, $sformatf(
             "bench at rest at the end of the test (quiet for %0d cycles)", quiet_cycles));
     end
+    check_mem_errors_at_end();
     for (int n = 0; n < NODES; n++)
       check(peer_sessions.reset_access_open[n] == 0, $sformatf(
             "node %0d register access held across reset completed", n));
@@ -388,6 +390,8 @@ module tb_top;
              $time, net.reads_checked, net.owned_reads);
     check(net.owned_reads == 0, $sformatf(
           "no read of a ring block or LADDR buffer after its CQE (%0d)", net.owned_reads));
+    $display("[%0t] %0d REQ copies compared with their first sending, %0d sent after a CQE",
+             $time, net.copies_compared, net.late_copies);
     $display("[%0t] %0d checks, %0d failed, %0d fence violations", $time, checks_run, errors_seen,
              net.fence_violations);
     $display("[%0t] ACK state of %0d frames checked against delivered PSNs, %0d with SACK bits",
