@@ -67,6 +67,14 @@ export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN ?= 10
 export TNS_END_PERCENT = 100
 
+# Keep setup slack in hand while padding hold on the transmit buffer, whose
+# input paths share their last gates with long paths into the same registers,
+# so padding placed there at the placement estimate missed setup after routing
+export HOLD_REPAIR_SETUP_MARGIN ?= 0
+ifeq ($(DESIGN_NAME),mr_tx_out)
+export HOLD_REPAIR_SETUP_MARGIN = 60
+endif
+
 # Leave out the IR drop analysis of the final report, which is not part of
 # the unit sign-off
 export PWR_NETS_VOLTAGES =
