@@ -111,7 +111,10 @@ task automatic test_remote_key();
   int waited;
   int changed;
   if (NODES < 5) $fatal(1, "remote_key needs five engines");
-  retx_bring_up(rto, 4096, 64, limit);
+
+  // Hold formation long enough that the requests of one doorbell, fetched in
+  // more than one ring read, still form one frame as the refusals assume
+  retx_bring_up(rto, 4096, 512, limit);
   for (int n = 0; n < NODES; n++) begin
     hosts[n].write_key(RKEY_WINDOW, RKEY_BASE, RKEY_BYTES, RKEY_TAG, ACC_REMOTE_WRITE);
     fill_region(n, RKEY_BASE, 2 * RKEY_BYTES);
